@@ -1,0 +1,420 @@
+// ============================================================================
+// fw_cfg_regs.sv : shadow and active configuration store
+// ============================================================================
+
+module fw_cfg_regs
+  import fw_pkg::*;
+#(
+  parameter int NUM_TX       = 4,
+  parameter int MAX_DEV      = 8,
+  parameter int NUM_PROFILES = 16
+) (
+  input  logic                        i_clk,
+  input  logic                        i_rst_n,
+  input  logic                        i_global_write,
+  input  logic                        i_subframe_write,
+  input  logic                        i_profile_write,
+  input  logic     [  APB_ADDR_W-1:0] i_addr,
+  input  logic     [  APB_DATA_W-1:0] i_wdata,
+  input  logic     [             3:0] i_strobe,
+  input  logic                        i_swap,
+  output cfg_t                        o_shadow,
+  output profile_t [MAX_PROFILES-1:0] o_shadow_profiles,
+  output cfg_t                        o_active,
+  output profile_t [MAX_PROFILES-1:0] o_active_profiles,
+  output logic     [  APB_DATA_W-1:0] o_global_word,
+  output logic     [  APB_DATA_W-1:0] o_subframe_word,
+  output logic     [  APB_DATA_W-1:0] o_profile_word
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam int                    POSITION_BITS = $clog2(MAX_DEV);
+  localparam logic [POSITION_W-1:0] POSITION_KEEP = POSITION_W'((1 << POSITION_BITS) - 1);
+  localparam logic [MAX_TX-1:0]     TX_KEEP       = MAX_TX'((1 << NUM_TX) - 1);
+  // verilog_format: on
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic logic [31:0] merge_bytes(input logic [31:0] old, input logic [31:0] data,
+                                              input logic [3:0] strobe);
+    logic [31:0] value;
+    for (int b = 0; b < 4; b++) begin
+      value[8*b+:8] = strobe[b] ? data[8*b+:8] : old[8*b+:8];
+    end
+    return value;
+  endfunction
+
+  function automatic cfg_t cfg_reset();
+    cfg_t value;
+    value                   = '0;
+    value.frame.src_sw      = 1'b1;
+    value.frame.frame_count = 32'd1;
+    for (int s = 0; s < MAX_SUBFRAMES; s++) begin
+      value.sf[s].len    = 16'd1;
+      value.sf[s].loops  = 16'd1;
+      value.sf[s].bursts = 16'd1;
+    end
+    value.txrx.adc_div      = 8'd1;
+    value.csync.role        = ROLE_SINGLE;
+    value.csync.last        = 1'b1;
+    value.csync.rounds      = 4'd1;
+    value.csync.fs_latency  = 16'd128;
+    value.pwr.ack_timeout   = 16'hFFFF;
+    value.pwr.deep_idle_min = 24'd256;
+    return value;
+  endfunction
+
+  function automatic profile_t profile_reset();
+    profile_t value;
+    value       = '0;
+    value.idle  = 16'd16;
+    value.steps = 16'd16;
+    return value;
+  endfunction
+
+  function automatic logic [31:0] profile_word(input profile_t prf, input logic [4:0] offset);
+    logic [31:0] value;
+    value = '0;
+    case (offset)
+      PRF_START:     value = prf.start;
+      PRF_SLOPE:     value = prf.slope;
+      PRF_TIMING:    value = {prf.steps, prf.idle};
+      PRF_ADC:       value = {prf.adc_count, prf.adc_start};
+      PRF_RET_SLOPE: value = prf.ret_slope;
+      PRF_TX:        value = 32'(prf.tx_mask);
+      PRF_PH_INIT: begin
+        for (int t = 0; t < MAX_TX; t++) begin
+          value[8*t+:PHASE_W] = prf.ph_init[t];
+        end
+      end
+      PRF_PH_INC: begin
+        for (int t = 0; t < MAX_TX; t++) begin
+          value[8*t+:PHASE_W] = prf.ph_inc[t];
+        end
+      end
+      default:       value = '0;
+    endcase
+    return value;
+  endfunction
+
+  // Fields beyond NUM_TX are dropped here, so the store never holds them
+  function automatic profile_t profile_store(input profile_t prf, input logic [4:0] offset,
+                                             input logic [31:0] data, input logic [3:0] strobe);
+    profile_t        next;
+    logic     [31:0] value;
+    next  = prf;
+    value = merge_bytes(profile_word(prf, offset), data, strobe);
+    case (offset)
+      PRF_START:     next.start = value;
+      PRF_SLOPE:     next.slope = value;
+      PRF_TIMING: begin
+        next.idle  = value[15:0];
+        next.steps = value[31:16];
+      end
+      PRF_ADC: begin
+        next.adc_start = value[15:0];
+        next.adc_count = value[31:16];
+      end
+      PRF_RET_SLOPE: next.ret_slope = value;
+      PRF_TX:        next.tx_mask = value[MAX_TX-1:0] & TX_KEEP;
+      PRF_PH_INIT: begin
+        for (int t = 0; t < MAX_TX; t++) begin
+          next.ph_init[t] = (t < NUM_TX) ? value[8*t+:PHASE_W] : '0;
+        end
+      end
+      PRF_PH_INC: begin
+        for (int t = 0; t < MAX_TX; t++) begin
+          next.ph_inc[t] = (t < NUM_TX) ? value[8*t+:PHASE_W] : '0;
+        end
+      end
+      default:       ;
+    endcase
+    return next;
+  endfunction
+
+  function automatic logic [31:0] subframe_word(input subframe_t sf, input logic [3:0] offset);
+    logic [31:0] value;
+    case (offset)
+      SF_RANGE:      value = {sf.len, sf.start};
+      SF_REPEAT:     value = {sf.bursts, sf.loops};
+      SF_BURST_IDLE: value = sf.burst_idle;
+      default:       value = '0;
+    endcase
+    return value;
+  endfunction
+
+  function automatic subframe_t subframe_store(input subframe_t sf, input logic [3:0] offset,
+                                               input logic [31:0] data, input logic [3:0] strobe);
+    subframe_t        next;
+    logic      [31:0] value;
+    next  = sf;
+    value = merge_bytes(subframe_word(sf, offset), data, strobe);
+    case (offset)
+      SF_RANGE: begin
+        next.start = value[15:0];
+        next.len   = value[31:16];
+      end
+      SF_REPEAT: begin
+        next.loops  = value[15:0];
+        next.bursts = value[31:16];
+      end
+      SF_BURST_IDLE: next.burst_idle = value;
+      default:       ;
+    endcase
+    return next;
+  endfunction
+
+  // ==========================================================================
+  // Shadow and active configuration
+  // ==========================================================================
+
+  cfg_t            cfg_shadow_r;
+  cfg_t            cfg_shadow_nxt;
+  cfg_t            cfg_active_r;
+  profile_t        profile_shadow_r[MAX_PROFILES];
+  profile_t        profile_active_r[MAX_PROFILES];
+  logic     [31:0] merged;
+
+  // Register views of the packed fields
+  logic     [31:0] word_frame_cfg;
+  logic     [31:0] word_tx_timing;
+  logic     [31:0] word_rx_timing;
+  logic     [31:0] word_adc_cfg;
+  logic     [31:0] word_csync_cfg;
+  logic     [31:0] word_fs_latency;
+  logic     [31:0] word_pwr_lat    [ NUM_DOMAINS];
+  logic     [31:0] word_pwr_hold;
+  logic     [31:0] word_pwr_idle;
+  logic     [31:0] word_pwr_force;
+  logic     [31:0] word_ts_cfg;
+
+  assign word_frame_cfg = {
+    26'b0,
+    cfg_shadow_r.frame.last_subframe,
+    2'b00,
+    cfg_shadow_r.frame.src_trig,
+    cfg_shadow_r.frame.src_sw
+  };
+  assign word_tx_timing = {4'b0, cfg_shadow_r.txrx.tx_lag, 4'b0, cfg_shadow_r.txrx.tx_lead};
+  assign word_rx_timing = {4'b0, cfg_shadow_r.txrx.rx_lag, 4'b0, cfg_shadow_r.txrx.rx_lead};
+  assign word_adc_cfg = {24'b0, cfg_shadow_r.txrx.adc_div};
+  assign word_csync_cfg = {
+    16'b0,
+    cfg_shadow_r.csync.rounds,
+    2'b00,
+    cfg_shadow_r.csync.auto_round,
+    cfg_shadow_r.csync.last,
+    1'b0,
+    cfg_shadow_r.csync.position,
+    2'b00,
+    cfg_shadow_r.csync.role
+  };
+  assign word_fs_latency = {16'b0, cfg_shadow_r.csync.fs_latency};
+  assign word_pwr_hold = {cfg_shadow_r.pwr.ack_timeout, cfg_shadow_r.pwr.hold_min};
+  assign word_pwr_idle = {cfg_shadow_r.pwr.deep_idle_en, 7'b0, cfg_shadow_r.pwr.deep_idle_min};
+  assign word_pwr_force = {28'b0, cfg_shadow_r.pwr.force_on};
+  assign word_ts_cfg = {
+    19'b0,
+    cfg_shadow_r.tbase.ts_level,
+    5'b0,
+    cfg_shadow_r.tbase.time_align,
+    cfg_shadow_r.tbase.ts_chirp_en,
+    cfg_shadow_r.tbase.ts_frame_en
+  };
+
+  always_comb begin
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      word_pwr_lat[d] = {cfg_shadow_r.pwr.off_lat[d], cfg_shadow_r.pwr.wake_lat[d]};
+    end
+  end
+
+  // Global and sub-frame writes
+  always_comb begin
+    cfg_shadow_nxt = cfg_shadow_r;
+    merged         = '0;
+
+    if (i_global_write) begin
+      case (i_addr)
+        REG_FRAME_CFG: begin
+          merged                             = merge_bytes(word_frame_cfg, i_wdata, i_strobe);
+          cfg_shadow_nxt.frame.src_sw        = merged[0];
+          cfg_shadow_nxt.frame.src_trig      = merged[1];
+          cfg_shadow_nxt.frame.last_subframe = merged[5:4];
+        end
+        REG_FRAME_COUNT: begin
+          cfg_shadow_nxt.frame.frame_count =
+              merge_bytes(cfg_shadow_r.frame.frame_count, i_wdata, i_strobe);
+        end
+        REG_FRAME_PERIOD: begin
+          cfg_shadow_nxt.frame.frame_period =
+              merge_bytes(cfg_shadow_r.frame.frame_period, i_wdata, i_strobe);
+        end
+        REG_TX_TIMING: begin
+          merged                      = merge_bytes(word_tx_timing, i_wdata, i_strobe);
+          cfg_shadow_nxt.txrx.tx_lead = merged[11:0];
+          cfg_shadow_nxt.txrx.tx_lag  = merged[27:16];
+        end
+        REG_RX_TIMING: begin
+          merged                      = merge_bytes(word_rx_timing, i_wdata, i_strobe);
+          cfg_shadow_nxt.txrx.rx_lead = merged[11:0];
+          cfg_shadow_nxt.txrx.rx_lag  = merged[27:16];
+        end
+        REG_ADC_CFG: begin
+          merged                      = merge_bytes(word_adc_cfg, i_wdata, i_strobe);
+          cfg_shadow_nxt.txrx.adc_div = merged[7:0];
+        end
+        REG_CSYNC_CFG: begin
+          merged                          = merge_bytes(word_csync_cfg, i_wdata, i_strobe);
+          cfg_shadow_nxt.csync.role       = role_e'(merged[1:0]);
+          cfg_shadow_nxt.csync.position   = merged[6:4] & POSITION_KEEP;
+          cfg_shadow_nxt.csync.last       = merged[8];
+          cfg_shadow_nxt.csync.auto_round = merged[9];
+          cfg_shadow_nxt.csync.rounds     = merged[15:12];
+        end
+        REG_FS_LATENCY: begin
+          merged                          = merge_bytes(word_fs_latency, i_wdata, i_strobe);
+          cfg_shadow_nxt.csync.fs_latency = merged[15:0];
+        end
+        REG_PWR_LAT_PLL, REG_PWR_LAT_TX, REG_PWR_LAT_RX, REG_PWR_LAT_ADC: begin
+          merged = merge_bytes(word_pwr_lat[i_addr[3:2]], i_wdata, i_strobe);
+          cfg_shadow_nxt.pwr.wake_lat[i_addr[3:2]] = merged[15:0];
+          cfg_shadow_nxt.pwr.off_lat[i_addr[3:2]] = merged[31:16];
+        end
+        REG_PWR_HOLD: begin
+          merged                         = merge_bytes(word_pwr_hold, i_wdata, i_strobe);
+          cfg_shadow_nxt.pwr.hold_min    = merged[15:0];
+          cfg_shadow_nxt.pwr.ack_timeout = merged[31:16];
+        end
+        REG_PWR_IDLE: begin
+          merged                           = merge_bytes(word_pwr_idle, i_wdata, i_strobe);
+          cfg_shadow_nxt.pwr.deep_idle_min = merged[23:0];
+          cfg_shadow_nxt.pwr.deep_idle_en  = merged[31];
+        end
+        REG_PWR_FORCE: begin
+          merged                      = merge_bytes(word_pwr_force, i_wdata, i_strobe);
+          cfg_shadow_nxt.pwr.force_on = merged[NUM_DOMAINS-1:0];
+        end
+        REG_TIME_LOAD_LO: begin
+          cfg_shadow_nxt.tbase.time_load[31:0] =
+              merge_bytes(cfg_shadow_r.tbase.time_load[31:0], i_wdata, i_strobe);
+        end
+        REG_TIME_LOAD_HI: begin
+          cfg_shadow_nxt.tbase.time_load[63:32] =
+              merge_bytes(cfg_shadow_r.tbase.time_load[63:32], i_wdata, i_strobe);
+        end
+        REG_TS_CFG: begin
+          merged                           = merge_bytes(word_ts_cfg, i_wdata, i_strobe);
+          cfg_shadow_nxt.tbase.ts_frame_en = merged[0];
+          cfg_shadow_nxt.tbase.ts_chirp_en = merged[1];
+          cfg_shadow_nxt.tbase.time_align  = merged[2];
+          cfg_shadow_nxt.tbase.ts_level    = merged[12:8];
+        end
+        default: ;
+      endcase
+    end
+
+    if (i_subframe_write) begin
+      cfg_shadow_nxt.sf[i_addr[5:4]] =
+          subframe_store(cfg_shadow_r.sf[i_addr[5:4]], i_addr[3:0], i_wdata, i_strobe);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_shadow_r <= cfg_reset();
+      cfg_active_r <= cfg_reset();
+    end else begin
+      cfg_shadow_r <= cfg_shadow_nxt;
+      if (i_swap) begin
+        cfg_active_r <= cfg_shadow_r;
+      end
+    end
+  end
+
+  // Profiles the build lacks hold constant zero
+  for (genvar p = 0; p < MAX_PROFILES; p++) begin : g_profile
+    if (p < NUM_PROFILES) begin : g_stored
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          profile_shadow_r[p] <= profile_reset();
+          profile_active_r[p] <= profile_reset();
+        end else begin
+          if (i_profile_write && (i_addr[8:5] == PROFILE_IDX_W'(p))) begin
+            profile_shadow_r[p] <=
+                profile_store(profile_shadow_r[p], i_addr[4:0], i_wdata, i_strobe);
+          end
+          if (i_swap) begin
+            profile_active_r[p] <= profile_shadow_r[p];
+          end
+        end
+      end
+    end else begin : g_absent
+      assign profile_shadow_r[p] = '0;
+      assign profile_active_r[p] = '0;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < MAX_PROFILES; p++) begin
+      o_shadow_profiles[p] = profile_shadow_r[p];
+      o_active_profiles[p] = profile_active_r[p];
+    end
+  end
+
+  assign o_shadow = cfg_shadow_r;
+  assign o_active = cfg_active_r;
+
+  // ==========================================================================
+  // Read views
+  // ==========================================================================
+
+  always_comb begin
+    case (i_addr)
+      REG_FRAME_CFG:    o_global_word = word_frame_cfg;
+      REG_FRAME_COUNT:  o_global_word = cfg_shadow_r.frame.frame_count;
+      REG_FRAME_PERIOD: o_global_word = cfg_shadow_r.frame.frame_period;
+      REG_TX_TIMING:    o_global_word = word_tx_timing;
+      REG_RX_TIMING:    o_global_word = word_rx_timing;
+      REG_ADC_CFG:      o_global_word = word_adc_cfg;
+      REG_CSYNC_CFG:    o_global_word = word_csync_cfg;
+      REG_FS_LATENCY:   o_global_word = word_fs_latency;
+      REG_PWR_LAT_PLL:  o_global_word = word_pwr_lat[DOM_PLL];
+      REG_PWR_LAT_TX:   o_global_word = word_pwr_lat[DOM_TX];
+      REG_PWR_LAT_RX:   o_global_word = word_pwr_lat[DOM_RX];
+      REG_PWR_LAT_ADC:  o_global_word = word_pwr_lat[DOM_ADC];
+      REG_PWR_HOLD:     o_global_word = word_pwr_hold;
+      REG_PWR_IDLE:     o_global_word = word_pwr_idle;
+      REG_PWR_FORCE:    o_global_word = word_pwr_force;
+      REG_TIME_LOAD_LO: o_global_word = cfg_shadow_r.tbase.time_load[31:0];
+      REG_TIME_LOAD_HI: o_global_word = cfg_shadow_r.tbase.time_load[63:32];
+      REG_TS_CFG:       o_global_word = word_ts_cfg;
+      default:          o_global_word = '0;
+    endcase
+  end
+
+  assign o_subframe_word = subframe_word(cfg_shadow_r.sf[i_addr[5:4]], i_addr[3:0]);
+  assign o_profile_word  = profile_word(o_shadow_profiles[i_addr[8:5]], i_addr[4:0]);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  a_active_on_swap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && (!$stable(cfg_active_r) || !$stable(o_active_profiles)) |-> $past(i_swap))
+  else $error("fw_cfg_regs: active copy changed outside a swap");
+
+  a_single_region : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({i_global_write, i_subframe_write, i_profile_write}))
+  else $error("fw_cfg_regs: write to more than one region");
+  // verilog_format: on
+`endif
+
+endmodule
