@@ -1,0 +1,329 @@
+// ============================================================================
+// fw_csync.sv : cascade synchronizer
+// ============================================================================
+
+module fw_csync
+  import fw_pkg::*;
+  import fw_csync_pkg::*;
+#(
+    parameter int MAX_DEV = 8
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_cen_round,
+    input  csync_cfg_t                  i_cfg,
+    input  logic                        i_start_req,
+    input  logic                        i_frame_busy,
+    input  logic                        i_flush,
+    input  logic                        i_frame_end,
+    input  logic                        i_cmd_round,
+    output logic                        o_fs_notice,
+    output logic          [   FT_W-1:0] o_fs_lead,
+    output logic                        o_fs_pending,
+    output logic                        o_fs_strobe,
+    output logic          [ CODE_W-1:0] o_fs_code,
+    output logic                        o_dn_level,
+    output logic          [ CODE_W-1:0] o_dn_code,
+    input  logic          [THERM_W-1:0] i_dn_therm,
+    input  logic          [THERM_W-1:0] i_up_therm,
+    output logic                        o_up_echo_en,
+    output logic                        o_overrun,
+    output logic                        o_done,
+    output logic                        o_error,
+    output logic                        o_round_active,
+    output logic                        o_link_activity,
+    output csync_status_t               o_status
+);
+
+  logic is_slave;
+  logic is_master;
+
+  assign is_slave  = (i_cfg.role == ROLE_SLAVE);
+  assign is_master = (i_cfg.role == ROLE_MASTER);
+
+  // ==========================================================================
+  // Local time and round clock
+  // ==========================================================================
+
+  logic [CYCLE_W-1:0] now_r;
+  logic               round_clk;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r <= '0;
+    end else begin
+      now_r <= now_r + 1'b1;
+    end
+  end
+
+  // The gate is held open in reset so that the round logic resets with the
+  // rest of the unit.
+  fw_clkgate u_round_gate (
+      .i_clk (i_clk),
+      .i_en  (i_cen_round || !i_rst_n),
+      .o_gclk(round_clk)
+  );
+
+  // ==========================================================================
+  // Estimates and launch offsets
+  // ==========================================================================
+
+  logic        [   PHI_W-1:0] phi;
+  logic        [ DELAY_W-1:0] delay;
+  logic                       phi_valid;
+  logic                       delay_valid;
+  logic        [   PHI_W-1:0] phi_used;
+  logic signed [OFFSET_W-1:0] offset_r;
+  logic signed [OFFSET_W-1:0] rounded_offset;
+  logic signed [  QCYC_W-1:0] qcyc_r;
+  logic        [  CODE_W-1:0] qcode_r;
+
+  assign phi_used       = is_slave ? phi : '0;
+  assign rounded_offset = offset_r + OFFSET_W'(8);
+
+  // Offsets follow the committed estimates one and two cycles late. The
+  // next launch is always at least 40 cycles after a commit.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offset_r <= '0;
+      qcyc_r   <= '0;
+      qcode_r  <= '0;
+    end else begin
+      offset_r <= $signed({6'b0, phi_used, 1'b0}) - $signed({1'b0, delay[OFFSET_W-2:0]});
+      qcyc_r   <= QCYC_W'(rounded_offset >>> 10);
+      qcode_r  <= rounded_offset[9:4];
+    end
+  end
+
+  // ==========================================================================
+  // Upstream receiver (never gated)
+  // ==========================================================================
+
+  logic    up_rise;
+  symbol_t up_raw;
+  symbol_t up_symbol;
+
+  fw_csync_rx u_up_rx (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_therm (i_up_therm),
+      .i_now   (now_r),
+      .o_rise  (up_rise),
+      .o_symbol(up_raw)
+  );
+
+  always_comb begin
+    up_symbol       = up_raw;
+    up_symbol.valid = up_raw.valid && is_slave;
+  end
+
+  assign o_link_activity = up_rise && is_slave;
+
+  // ==========================================================================
+  // Frame start
+  // ==========================================================================
+
+  logic    accept;
+  logic    guard;
+  logic    fs_error;
+  launch_t fs_forward;
+
+  fw_csync_fs u_fs (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_now       (now_r),
+      .i_cfg       (i_cfg),
+      .i_start_req (i_start_req),
+      .i_frame_busy(i_frame_busy),
+      .i_flush     (i_flush),
+      .i_symbol    (up_symbol),
+      .i_phi       (phi_used),
+      .i_qcyc      (qcyc_r),
+      .i_qcode     (qcode_r),
+      .o_accept    (accept),
+      .o_guard     (guard),
+      .o_fs_notice (o_fs_notice),
+      .o_fs_lead   (o_fs_lead),
+      .o_fs_pending(o_fs_pending),
+      .o_fs_strobe (o_fs_strobe),
+      .o_fs_code   (o_fs_code),
+      .o_overrun   (o_overrun),
+      .o_error     (fs_error),
+      .o_forward   (fs_forward)
+  );
+
+  // ==========================================================================
+  // Round start control (never gated)
+  // ==========================================================================
+
+  logic                  start_pending;
+  logic    [CYCLE_W-1:0] start_grid;
+  logic    [CYCLE_W-1:0] start_base;
+  logic                  ctrl_error;
+  launch_t               round_forward;
+  logic                  round_busy;
+  logic                  round_end;
+  logic                  round_end_error;
+
+  fw_csync_ctrl u_ctrl (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_now          (now_r),
+      .i_cfg          (i_cfg),
+      .i_cmd_round    (i_cmd_round),
+      .i_frame_end    (i_frame_end),
+      .i_guard        (guard),
+      .i_accept       (accept),
+      .i_symbol       (up_symbol),
+      .i_phi          (phi_used),
+      .i_qcyc         (qcyc_r),
+      .i_qcode        (qcode_r),
+      .i_active       (round_busy),
+      .i_end          (round_end),
+      .o_start_pending(start_pending),
+      .o_start_grid   (start_grid),
+      .o_start_base   (start_base),
+      .o_echo_en      (o_up_echo_en),
+      .o_error        (ctrl_error),
+      .o_forward      (round_forward)
+  );
+
+  // ==========================================================================
+  // Round logic (gated by i_cen_round)
+  // ==========================================================================
+
+  symbol_t                    echo_symbol;
+  logic                       unused_echo_rise;
+  logic                       err_up;
+  logic                       err_dn;
+  launch_t                    round_launch;
+  logic                       sums_clear;
+  logic                       up_valid;
+  logic signed [SAMPLE_W-1:0] up_sample;
+  logic                       dn_valid;
+  logic signed [SAMPLE_W-1:0] dn_sample;
+  logic                       commit_up;
+  logic                       commit_dn;
+
+  fw_csync_rx u_echo_rx (
+      .i_clk   (round_clk),
+      .i_rst_n (i_rst_n),
+      .i_therm (i_dn_therm),
+      .i_now   (now_r),
+      .o_rise  (unused_echo_rise),
+      .o_symbol(echo_symbol)
+  );
+
+  fw_csync_round u_round (
+      .i_clk          (round_clk),
+      .i_rst_n        (i_rst_n),
+      .i_now          (now_r),
+      .i_cfg          (i_cfg),
+      .i_start_pending(start_pending),
+      .i_start_grid   (start_grid),
+      .i_start_base   (start_base),
+      .i_abort        (accept),
+      .i_offset       (offset_r),
+      .i_qcyc         (qcyc_r),
+      .i_qcode        (qcode_r),
+      .i_up           (up_symbol),
+      .i_echo         (echo_symbol),
+      .o_active       (round_busy),
+      .o_end          (round_end),
+      .o_end_error    (round_end_error),
+      .o_err_up       (err_up),
+      .o_err_dn       (err_dn),
+      .o_launch       (round_launch),
+      .o_clear        (sums_clear),
+      .o_up_valid     (up_valid),
+      .o_up_sample    (up_sample),
+      .o_dn_valid     (dn_valid),
+      .o_dn_sample    (dn_sample),
+      .o_commit_up    (commit_up),
+      .o_commit_dn    (commit_dn)
+  );
+
+  fw_csync_est u_est (
+      .i_clk        (round_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (sums_clear),
+      .i_up_valid   (up_valid),
+      .i_up_sample  (up_sample),
+      .i_dn_valid   (dn_valid),
+      .i_dn_sample  (dn_sample),
+      .i_commit_up  (commit_up),
+      .i_commit_dn  (commit_dn),
+      .o_phi        (phi),
+      .o_delay      (delay),
+      .o_phi_valid  (phi_valid),
+      .o_delay_valid(delay_valid)
+  );
+
+  // ==========================================================================
+  // Launch stage (never gated)
+  // ==========================================================================
+
+  launch_t forward;
+  logic    round_fire;
+
+  always_comb begin
+    forward = fs_forward.valid ? fs_forward : round_forward;
+  end
+
+  fw_csync_launch u_launch (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_now         (now_r),
+      .i_forward     (forward),
+      .i_round       (round_launch),
+      .i_round_cancel(accept),
+      .o_dn_level    (o_dn_level),
+      .o_dn_code     (o_dn_code),
+      .o_round_fire  (round_fire)
+  );
+
+  // ==========================================================================
+  // Events and status
+  // ==========================================================================
+
+  assign o_done         = round_end;
+  assign o_error        = fs_error || ctrl_error || round_end_error;
+  assign o_round_active = start_pending || round_busy || round_end;
+
+  always_comb begin
+    o_status             = '0;
+    o_status.phi_valid   = is_master || (is_slave && phi_valid);
+    o_status.delay_valid = (is_master || is_slave) && !i_cfg.last && delay_valid;
+    o_status.round_busy  = start_pending || round_busy;
+    o_status.err_up      = err_up;
+    o_status.err_dn      = err_dn;
+    o_status.phi         = phi_used;
+    o_status.delay       = delay;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    is_slave |-> (int'(i_cfg.position) < MAX_DEV))
+  else $error("fw_csync: slave position beyond MAX_DEV");
+
+  a_no_round_launch_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    round_fire |-> !(i_frame_busy || o_fs_pending))
+  else $error("fw_csync: probe or ROUND launched while a frame is pending or running");
+
+  a_forward_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(fs_forward.valid && round_forward.valid))
+  else $error("fw_csync: FS and ROUND forwarded in one cycle");
+
+  a_echo_in_round :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_up_echo_en |-> o_round_active)
+  else $error("fw_csync: echo enabled outside a round");
+`endif
+
+endmodule

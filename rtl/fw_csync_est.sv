@@ -1,0 +1,129 @@
+// ============================================================================
+// fw_csync_est.sv : phase and delay estimators
+// ============================================================================
+
+module fw_csync_est
+  import fw_pkg::*;
+  import fw_csync_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_clear,
+    input  logic                       i_up_valid,
+    input  logic signed [SAMPLE_W-1:0] i_up_sample,
+    input  logic                       i_dn_valid,
+    input  logic signed [SAMPLE_W-1:0] i_dn_sample,
+    input  logic                       i_commit_up,
+    input  logic                       i_commit_dn,
+    output logic        [   PHI_W-1:0] o_phi,
+    output logic        [ DELAY_W-1:0] o_delay,
+    output logic                       o_phi_valid,
+    output logic                       o_delay_valid
+);
+
+  localparam int MEAN_W = SUM_W - MEAN_SHIFT;
+
+  // ==========================================================================
+  // Sums
+  // ==========================================================================
+
+  logic signed [SUM_W-1:0] up_sum_r;
+  logic signed [SUM_W-1:0] dn_sum_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      up_sum_r <= '0;
+      dn_sum_r <= '0;
+    end else begin
+      if (i_up_valid) begin
+        up_sum_r <= up_sum_r + SUM_W'(i_up_sample);
+      end
+      if (i_dn_valid) begin
+        dn_sum_r <= dn_sum_r + SUM_W'(i_dn_sample);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Rounded means
+  // ==========================================================================
+
+  logic signed [  SUM_W-1:0] up_rounded;
+  logic signed [  SUM_W-1:0] dn_rounded;
+  logic signed [ MEAN_W-1:0] dn_mean;
+  logic        [DELAY_W-1:0] delay_next;
+
+  assign up_rounded = up_sum_r + SUM_W'(1 << (MEAN_SHIFT - 1));
+  assign dn_rounded = dn_sum_r + SUM_W'(1 << (MEAN_SHIFT - 1));
+  assign dn_mean    = MEAN_W'(dn_rounded >>> MEAN_SHIFT);
+  assign delay_next = dn_mean[MEAN_W-1] ? '0 : DELAY_W'(dn_mean);
+
+  // ==========================================================================
+  // Estimates
+  // ==========================================================================
+
+  logic [  PHI_W-1:0] phi_r;
+  logic [DELAY_W-1:0] delay_r;
+  logic               phi_valid_r;
+  logic               delay_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phi_r         <= '0;
+      delay_r       <= '0;
+      phi_valid_r   <= 1'b0;
+      delay_valid_r <= 1'b0;
+    end else begin
+      if (i_commit_up) begin
+        phi_r       <= up_rounded[MEAN_SHIFT+PHI_W-1:MEAN_SHIFT];
+        phi_valid_r <= 1'b1;
+      end
+      if (i_commit_dn) begin
+        delay_r       <= delay_next;
+        delay_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_phi         = phi_r;
+  assign o_delay       = delay_r;
+  assign o_phi_valid   = phi_valid_r;
+  assign o_delay_valid = delay_valid_r;
+
+  logic unused_bits;
+
+  assign unused_bits = ^{up_rounded[SUM_W-1:MEAN_SHIFT+PHI_W], up_rounded[MEAN_SHIFT-1:0]};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_phi_at_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phi_r != $past(
+      phi_r
+  )) |-> $past(
+      i_commit_up
+  ))
+  else $error("fw_csync_est: PHI changed outside a round end");
+
+  a_delay_at_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (delay_r != $past(
+      delay_r
+  )) |-> $past(
+      i_commit_dn
+  ))
+  else $error("fw_csync_est: D changed outside a round end");
+
+  a_commit_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_commit_up || i_commit_dn) |-> !(i_up_valid || i_dn_valid))
+  else $error("fw_csync_est: sample added in the commit cycle");
+
+  a_delay_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_commit_dn |-> (dn_mean < MEAN_W'(ECHO_WINDOW)))
+  else $error("fw_csync_est: delay beyond the echo window");
+`endif
+
+endmodule

@@ -1,0 +1,254 @@
+// ============================================================================
+// fw_csync_fs.sv : frame-start acceptance, timing and forwarding
+// ============================================================================
+
+module fw_csync_fs
+  import fw_pkg::*;
+  import fw_csync_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic        [CYCLE_W-1:0] i_now,
+    input  csync_cfg_t                i_cfg,
+    input  logic                      i_start_req,
+    input  logic                      i_frame_busy,
+    input  logic                      i_flush,
+    input  symbol_t                   i_symbol,
+    input  logic        [  PHI_W-1:0] i_phi,
+    input  logic signed [ QCYC_W-1:0] i_qcyc,
+    input  logic        [ CODE_W-1:0] i_qcode,
+    output logic                      o_accept,
+    output logic                      o_guard,
+    output logic                      o_fs_notice,
+    output logic        [   FT_W-1:0] o_fs_lead,
+    output logic                      o_fs_pending,
+    output logic                      o_fs_strobe,
+    output logic        [ CODE_W-1:0] o_fs_code,
+    output logic                      o_overrun,
+    output logic                      o_error,
+    output launch_t                   o_forward
+);
+
+  localparam int MASTER_FORWARD = FS_GUARD + HOP_CYCLES - LAUNCH_LEAD;
+  localparam int SLAVE_FORWARD = HOP_CYCLES - LAUNCH_LEAD;
+
+  logic is_slave;
+  logic is_master;
+
+  assign is_slave  = (i_cfg.role == ROLE_SLAVE);
+  assign is_master = (i_cfg.role == ROLE_MASTER);
+
+  // ==========================================================================
+  // Slave start offset and code
+  // ==========================================================================
+
+  // The start instant 512(g + FS_LATENCY - 32k) + PHI is rounded to 1/64
+  // cycle once here. A fraction that rounds to 64/64 moves the strobe one
+  // cycle later with code 0.
+  logic [        6:0] rounded_phi;
+  logic [CYCLE_W-1:0] start_offset_r;
+  logic [ CODE_W-1:0] start_code_r;
+
+  assign rounded_phi = 7'((10'(i_phi) + 10'd4) >> 3);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_offset_r <= '0;
+      start_code_r   <= '0;
+    end else begin
+      start_offset_r <= CYCLE_W'(i_cfg.fs_latency) - (CYCLE_W'(i_cfg.position) << $clog2(
+          HOP_CYCLES
+      )) + CYCLE_W'(rounded_phi[6]);
+      start_code_r <= rounded_phi[CODE_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Acceptance
+  // ==========================================================================
+
+  logic notice_r;
+  logic armed_r;
+  logic snap_valid_r;
+  logic accept_local;
+  logic fs_symbol;
+  logic accept_fs;
+  logic reject_fs;
+
+  assign o_guard      = notice_r || armed_r || snap_valid_r || i_frame_busy;
+  assign accept_local = i_start_req && !is_slave && !notice_r && !armed_r && !i_frame_busy;
+  assign fs_symbol    = i_symbol.valid && (i_symbol.kind == SYM_FS) && is_slave;
+  assign accept_fs    = fs_symbol && !o_guard;
+  assign reject_fs    = fs_symbol && o_guard;
+  assign o_accept     = accept_local || accept_fs;
+
+  // ==========================================================================
+  // Snap to the master grid
+  // ==========================================================================
+
+  logic [LTIME_W-1:0] snapped;
+  logic [CYCLE_W-1:0] grid_r;
+
+  assign snapped = i_symbol.rise - LTIME_W'(i_phi) + LTIME_W'(256);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snap_valid_r <= 1'b0;
+    end else begin
+      snap_valid_r <= accept_fs;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept_fs) begin
+      grid_r <= snapped[LTIME_W-1:FRAC_W];
+    end
+  end
+
+  // ==========================================================================
+  // Notice, lead and strobe
+  // ==========================================================================
+
+  logic [CYCLE_W-1:0] slave_start;
+  logic [CYCLE_W-1:0] slave_lead;
+  logic [   FT_W-1:0] lead_r;
+  logic [CYCLE_W-1:0] target_r;
+  logic [ CODE_W-1:0] code_next_r;
+  logic               strobe_r;
+  logic [ CODE_W-1:0] code_r;
+
+  assign slave_start = grid_r + start_offset_r;
+  assign slave_lead  = slave_start - i_now - 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      notice_r    <= 1'b0;
+      armed_r     <= 1'b0;
+      lead_r      <= '0;
+      target_r    <= '0;
+      code_next_r <= '0;
+      strobe_r    <= 1'b0;
+      code_r      <= '0;
+    end else begin
+      notice_r <= accept_local || snap_valid_r;
+      strobe_r <= armed_r && !i_flush && (i_now == target_r);
+
+      // An abort cancels a pending frame start
+      if (i_flush) begin
+        armed_r <= 1'b0;
+      end else if (accept_local) begin
+        armed_r     <= 1'b1;
+        lead_r      <= FT_W'(FS_GUARD) + FT_W'(i_cfg.fs_latency) - 1'b1;
+        target_r    <= i_now + CYCLE_W'(FS_GUARD - 1) + CYCLE_W'(i_cfg.fs_latency);
+        code_next_r <= '0;
+      end else if (snap_valid_r) begin
+        armed_r     <= 1'b1;
+        lead_r      <= FT_W'(slave_lead);
+        target_r    <= slave_start - 1'b1;
+        code_next_r <= start_code_r;
+      end else if (armed_r && (i_now == target_r)) begin
+        armed_r <= 1'b0;
+      end
+
+      if (armed_r && (i_now == target_r)) begin
+        code_r <= code_next_r;
+      end
+    end
+  end
+
+  assign o_fs_notice  = notice_r;
+  assign o_fs_lead    = lead_r;
+  assign o_fs_pending = notice_r;
+  assign o_fs_strobe  = strobe_r;
+  assign o_fs_code    = code_r;
+
+  // ==========================================================================
+  // Overrun and error
+  // ==========================================================================
+
+  logic reject_r;
+  logic overrun_r;
+  logic error_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reject_r  <= 1'b0;
+      overrun_r <= 1'b0;
+      error_r   <= 1'b0;
+    end else begin
+      reject_r  <= reject_fs;
+      overrun_r <= (i_start_req && !is_slave && !accept_local) || reject_r;
+      error_r   <= reject_r;
+    end
+  end
+
+  assign o_overrun = overrun_r;
+  assign o_error   = error_r;
+
+  // ==========================================================================
+  // FS forwarding
+  // ==========================================================================
+
+  logic               forward_valid_r;
+  logic [CYCLE_W-1:0] forward_target_r;
+  logic [ CODE_W-1:0] forward_code_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      forward_valid_r <= 1'b0;
+    end else begin
+      forward_valid_r <= !i_cfg.last && ((accept_local && is_master) || snap_valid_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept_local) begin
+      forward_target_r <= i_now + CYCLE_W'(MASTER_FORWARD) + cycle_offset(i_qcyc);
+    end else begin
+      forward_target_r <= grid_r + CYCLE_W'(SLAVE_FORWARD) + cycle_offset(i_qcyc);
+    end
+    forward_code_r <= i_qcode;
+  end
+
+  assign o_forward.valid  = forward_valid_r;
+  assign o_forward.target = forward_target_r;
+  assign o_forward.code   = forward_code_r;
+  assign o_forward.width  = 3'(WIDTH_FS);
+
+  logic unused_bits;
+
+  assign unused_bits = ^{i_symbol.width, snapped[FRAC_W-1:0], i_cfg.auto_round, i_cfg.rounds};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_one_strobe_per_notice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) notice_r |-> $past(!armed_r))
+  else $error("fw_csync_fs: notice while a strobe is pending");
+
+  a_strobe_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) strobe_r |-> $past(armed_r))
+  else $error("fw_csync_fs: strobe without a notice");
+
+  a_code_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rounded_phi <= 7'd64)
+  else $error("fw_csync_fs: start code out of range");
+
+  a_lead_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    notice_r |-> (lead_r != '0) && (lead_r < FT_W'(1 << (CYCLE_W - 1))))
+  else $error("fw_csync_fs: frame start not ahead of the notice");
+
+  a_master_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (strobe_r && !is_slave) |-> (code_r == '0))
+  else $error("fw_csync_fs: nonzero code on a single device or master");
+
+  a_slave_no_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) is_slave |-> !accept_local)
+  else $error("fw_csync_fs: local request accepted on a slave");
+`endif
+
+endmodule
