@@ -1,0 +1,286 @@
+// ============================================================================
+// fw_pwr_domain.sv : one power domain, use intervals and request
+// ============================================================================
+
+module fw_pwr_domain
+  import fw_pkg::*;
+#(
+    parameter int DEPTH = 4
+) (
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic [ FT_W-1:0] i_ft,
+    input  logic [ FT_W-1:0] i_rise_lead,
+    input  logic [ FT_W-1:0] i_keep,
+    input  logic [ FT_W-1:0] i_release_lead,
+    input  logic [LAT_W-1:0] i_ack_timeout,
+    input  logic             i_force,
+    input  logic             i_flush,
+    input  logic             i_hold,
+    input  logic [ FT_W-1:0] i_horizon,
+    input  logic             i_horizon_inf,
+    input  logic             i_gap_stage,
+    input  logic             i_cmp_stage,
+    input  logic             i_apply_stage,
+    input  logic             i_use,
+    input  logic [ FT_W-1:0] i_use_start,
+    input  logic [ FT_W-1:0] i_use_end,
+    input  logic             i_ack_sync,
+    output logic             o_req,
+    output logic             o_settled,
+    output logic             o_error,
+    output logic             o_error_pulse,
+    output logic             o_empty
+);
+
+  localparam int CNT_W = $clog2(DEPTH + 1);
+  localparam int IDX_W = $clog2(DEPTH);
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  logic [DEPTH-1:0][FT_W-1:0] q_start_r;
+  logic [DEPTH-1:0][FT_W-1:0] q_start_nxt;
+  logic [DEPTH-1:0][FT_W-1:0] q_end_r;
+  logic [DEPTH-1:0][FT_W-1:0] q_end_nxt;
+  logic [CNT_W-1:0]           count_r;
+  logic [CNT_W-1:0]           count_nxt;
+
+  logic                       cur_valid_r;
+  logic [ FT_W-1:0]           cur_end_cmp_r;
+
+  logic [ FT_W-1:0]           head_rise_r;
+  logic                       head_ok_r;
+  logic                       rise_due_r;
+  logic                       end_due_r;
+
+  logic [ FT_W-1:0]           release_base_r;
+  logic                       release_inf_r;
+  logic                       release_ok_r;
+
+  logic [ FT_W-1:0]           gap_r;
+  logic                       join_r;
+
+  logic                       req_r;
+  logic [LAT_W-1:0]           wait_r;
+  logic                       error_r;
+  logic                       error_pulse_r;
+
+  logic                       activate;
+  logic                       in_use;
+  logic                       need_on;
+  logic                       release_now;
+  logic                       head_change;
+  logic [CNT_W-1:0]           count_popped;
+  logic [IDX_W-1:0]           last_idx;
+  logic [IDX_W-1:0]           free_idx;
+  logic [ FT_W-1:0]           last_end;
+  logic                       timeout_hit;
+
+  // ==========================================================================
+  // Interval queue
+  // ==========================================================================
+
+  assign activate = rise_due_r;
+  assign last_idx = count_r == '0 ? '0 : IDX_W'(count_r - CNT_W'(1));
+  assign last_end = q_end_r[last_idx];
+
+  always_comb begin
+    q_start_nxt  = q_start_r;
+    q_end_nxt    = q_end_r;
+    count_popped = count_r;
+
+    if (activate) begin
+      for (int i = 0; i < DEPTH - 1; i++) begin
+        q_start_nxt[i] = q_start_r[i+1];
+        q_end_nxt[i]   = q_end_r[i+1];
+      end
+      count_popped = count_r - CNT_W'(1);
+    end
+    count_nxt = count_popped;
+    free_idx  = IDX_W'(count_popped);
+
+    // A use that finds the queue full joins the last interval
+    if (i_apply_stage && i_use) begin
+      if ((join_r && count_popped != '0) || count_popped == CNT_W'(DEPTH)) begin
+        q_end_nxt[IDX_W'(count_popped-CNT_W'(1))] = i_use_end;
+      end else begin
+        q_start_nxt[free_idx] = i_use_start;
+        q_end_nxt[free_idx]   = i_use_end;
+        count_nxt             = count_popped + CNT_W'(1);
+      end
+    end
+
+    if (i_flush) begin
+      count_nxt = '0;
+    end
+  end
+
+  assign head_change = activate || i_flush || (count_r == '0 && count_nxt != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else begin
+      count_r <= count_nxt;
+    end
+  end
+
+  // Entries are written before they are counted
+  always_ff @(posedge i_clk) begin
+    q_start_r <= q_start_nxt;
+    q_end_r   <= q_end_nxt;
+  end
+
+  // ==========================================================================
+  // Use merge
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gap_r  <= '0;
+      join_r <= 1'b0;
+    end else begin
+      if (i_gap_stage) begin
+        gap_r <= i_use_start - last_end;
+      end
+      if (i_gap_stage) begin
+        join_r <= 1'b0;
+      end else if (i_cmp_stage) begin
+        join_r <= count_r != '0 && $signed(gap_r) < $signed(i_keep);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Rise, end and release compares
+  // ==========================================================================
+
+  // A changed head or interval end suppresses its compare for one cycle, so
+  // a flag never refers to the interval that was just replaced.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_rise_r    <= '0;
+      head_ok_r      <= 1'b0;
+      rise_due_r     <= 1'b0;
+      cur_valid_r    <= 1'b0;
+      cur_end_cmp_r  <= '0;
+      end_due_r      <= 1'b0;
+      release_base_r <= '0;
+      release_inf_r  <= 1'b0;
+      release_ok_r   <= 1'b0;
+    end else begin
+      head_rise_r <= q_start_nxt[0] - i_rise_lead;
+      head_ok_r   <= count_nxt != '0;
+      rise_due_r  <= head_ok_r && !head_change && $signed(head_rise_r - i_ft) < 0;
+
+      if (i_flush) begin
+        cur_valid_r <= 1'b0;
+      end else if (activate) begin
+        cur_valid_r   <= 1'b1;
+        cur_end_cmp_r <= q_end_r[0] - FT_W'(3);
+      end else if (end_due_r) begin
+        cur_valid_r <= 1'b0;
+      end
+      end_due_r <= cur_valid_r && !activate && !end_due_r && !i_flush && $signed(
+          cur_end_cmp_r - i_ft
+      ) < 0;
+
+      release_base_r <= (count_r != '0 ? q_start_r[0] : i_horizon) - i_release_lead;
+      release_inf_r <= count_r == '0 && i_horizon_inf;
+      release_ok_r <= !i_hold && (release_inf_r || $signed(release_base_r - i_ft) >= 0);
+    end
+  end
+
+  // ==========================================================================
+  // Request and acknowledge
+  // ==========================================================================
+
+  assign in_use      = cur_valid_r && !end_due_r;
+  assign need_on     = activate || in_use || i_force;
+  assign release_now = !i_force && (i_flush || (!in_use && !activate && release_ok_r));
+  assign timeout_hit = req_r && !i_ack_sync && i_ack_timeout != '0 && wait_r == i_ack_timeout;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_r         <= 1'b0;
+      wait_r        <= '0;
+      error_r       <= 1'b0;
+      error_pulse_r <= 1'b0;
+    end else begin
+      if (!req_r) begin
+        req_r <= need_on && !i_ack_sync && !(i_flush && !i_force);
+      end else if (release_now) begin
+        req_r <= 1'b0;
+      end
+
+      if (!req_r || i_ack_sync) begin
+        wait_r <= '0;
+      end else if (wait_r != '1) begin
+        wait_r <= wait_r + LAT_W'(1);
+      end
+
+      if (!req_r || i_ack_sync) begin
+        error_r <= 1'b0;
+      end else if (timeout_hit) begin
+        error_r <= 1'b1;
+      end
+      error_pulse_r <= timeout_hit && !error_r;
+    end
+  end
+
+  assign o_req         = req_r;
+  assign o_settled     = req_r && i_ack_sync;
+  assign o_error       = error_r;
+  assign o_error_pulse = error_pulse_r;
+  assign o_empty       = count_r == '0 && !cur_valid_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+
+  logic [FT_W-1:0] cur_start_q;
+
+  always_ff @(posedge i_clk) begin
+    if (activate) begin
+      cur_start_q <= q_start_r[0];
+    end
+  end
+
+  a_rise_ack_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(req_r) |-> $past(!i_ack_sync));
+
+  a_settled_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_settled |-> req_r);
+
+  a_rise_not_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      req_r
+  ) && !$past(
+      i_force
+  ) |-> $signed(
+      cur_start_q - i_ft
+  ) <= $signed(
+      i_rise_lead + FT_W'(13)
+  ));
+
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
+
+  a_pop_nonempty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) activate |-> count_r != '0);
+
+  a_head_ordered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r != '0 |-> $signed(
+      q_end_r[0] - q_start_r[0]
+  ) > 0);
+
+  a_pulse_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) error_pulse_r |=> !error_pulse_r);
+
+`endif
+
+endmodule
