@@ -50,7 +50,7 @@ package fw_pkg;
   localparam int PROBE_SLOT    = 32;
   localparam int HOP_CYCLES    = 32;
   localparam int FS_GUARD      = PROBE_SLOT;
-  localparam int FS_MARGIN     = 64;
+  localparam int FS_MARGIN     = 80;
   localparam int MIN_STEPS     = 16;
   localparam int REG_WAIT      = 2;
 
