@@ -119,15 +119,24 @@ Every register access, read or write, has exactly two wait states:
 end of that cycle. A read returns the register's value in the first access
 cycle, except where a register below says otherwise.
 
-A chirp table access has at least two wait states and has more while the
-table is cleared after reset or mirrored after a swap (5.4). The wait is
-bounded by 2 x TABLE_DEPTH + 8 cycles.
+A chirp table access starts in the first access cycle in which the table is
+not busy (5.4), and ``o_pready`` and the read data follow two cycles later.
+An access to an idle table therefore has exactly two wait states, like a
+register. The wait is bounded by 2 x TABLE_DEPTH + 8 cycles. The error verdict
+of 3.2 is taken in the first access cycle, so a refused table write ends after
+two wait states and does not wait for the clear or the mirror.
+
+While ``i_rst_n`` is low ``o_pready`` is low from the first reset cycle,
+because the ready flop is gated with the reset input.
 
 3.2 Write Strobes and Errors
 ----------------------------
 
-Register writes honour ``i_pstrb`` per byte. Writes to the chirp table need
-all four strobes, because the table RAM has no write mask. ``o_pslverr`` is
+Register writes honour ``i_pstrb`` per byte. W1C bits clear only under
+their own byte's strobe. Writes to WC registers and to TS_POP act whatever
+the strobes, and the bits of CTRL and COMMIT need ``i_pstrb[0]``. Writes to
+the chirp table need all four strobes, because the table RAM has no write
+mask. ``o_pslverr`` is
 raised, and the transfer has no effect, in the following cases:
 
 * an address that is not in the register map (4), or not word-aligned;
@@ -341,7 +350,13 @@ COMMIT_BUSY is set from the cycle after the write's ``o_pready`` cycle until
 the swap is done or the check fails. While it is set, every write to a
 shadowed register and every chirp table write ends with ``o_pslverr`` and has
 no effect, and so does a write to COMMIT. Table reads and all other registers
-are served as usual. The check finishes within NUM_PROFILES + 16 cycles.
+are served as usual.
+
+With P the ``o_pready`` cycle of the COMMIT write, the check's verdict is
+visible from cycle P + NUM_PROFILES + 6 (CFG_ERR, CFG_ERROR, SWAP_PENDING).
+The earliest swap takes place in that cycle, and the new active copy is used
+from the next one. COMMIT_BUSY stays set through the swap cycle. CFG_ERR is
+cleared when a passing check finishes.
 
 The check applies the rules in the following table, in rule order, to every
 profile and every sub-frame up to LAST_SUBFRAME. The first failing rule and its
@@ -362,7 +377,7 @@ raised and COMMIT_BUSY is cleared. If every rule passes, a swap is pending
    6    SF_REPEAT     sub-frm  LOOPS >= 1 and BURSTS >= 1
    7    ROLE          0        ROLE is not 3, POSITION < MAX_DEV, POSITION = 0 for single
                                and master, POSITION >= 1 for a slave
-   8    FS_LATENCY    0        FS_LATENCY >= 32 x POSITION + 64 + max over domains of
+   8    FS_LATENCY    0        FS_LATENCY >= 32 x POSITION + 80 + max over domains of
                                (WAKE_LAT + 3)
    9    PERIOD        0        FRAME_PERIOD = 0 or 4 x FRAME_PERIOD > 32 + FS_LATENCY
    10   ADC_DIV       0        ADC_DIV >= 1
@@ -370,7 +385,11 @@ raised and COMMIT_BUSY is cleared. If every rule passes, a swap is pending
 
 Rules are checked profile by profile (rules 1 to 4 for profile 0, then
 profile 1, and so on), then sub-frame by sub-frame (rules 5 and 6), then rules
-7 to 10. The recorded rule is the first failure in that order.
+7 to 10. The recorded rule is the first failure in that order. Rules 1 to 4
+apply to every profile 0 to NUM_PROFILES - 1, used or not, and rule 4 applies
+even when ADC_COUNT is zero. Rule 8 keeps the frame-start notice at least
+64 cycles plus the longest wake lead ahead of FT = 0 on every device, because a
+slave's notice may come up to 16 cycles after its FS arrival (9.6).
 
 5.3 Swap
 --------
@@ -396,8 +415,10 @@ scheduler has priority on the active bank. While the mirror runs, TABLE_BUSY
 is set and APB table accesses wait.
 
 After reset both banks are cleared to zero by the clear engine, which takes
-TABLE_DEPTH cycles. TABLE_BUSY is set and table accesses wait during the
-clear. Register accesses are served at once after reset.
+TABLE_DEPTH cycles from the first cycle after reset. TABLE_BUSY is set and
+table accesses wait during the clear. Register accesses are served at once
+after reset. The mirror takes TABLE_DEPTH + 1 cycles plus one cycle for every
+scheduler read that it meets.
 
 6 Frame Sequencing
 ==================
@@ -419,9 +440,12 @@ A request in the cycle after FE is accepted.
 
 A run starts with a request accepted while no run is active, and is active
 until FRAME_COUNT frames of it have ended (FRAME_COUNT = 0 never ends it),
-or it is ended by STOP or ABORT. FRAME_STATUS counts the frames that ended in
-the current run and holds its value after the run. RUN_END is raised when a
-run ends.
+or it is ended by STOP or ABORT. RUN_ACTIVE rises two cycles after the first
+request is accepted. FRAME_STATUS counts a frame from its FT = FE cycle and
+holds its value after the run. RUN_END is raised when a run ends: at FT = FE
+of its last frame together with FRAME_END, in the cycle after the flush for
+ABORT, and two cycles after the command cycle for a STOP that finds no frame
+running or pending.
 
 6.2 Frame-Start Latency
 -----------------------
@@ -478,15 +502,20 @@ FT = 0 of each frame of a run. It issues a frame-start request at
 PT = 4 x FRAME_PERIOD - (32 + FS_LATENCY), so that frames start exactly
 4 x FRAME_PERIOD cycles apart. If that request is dropped because the frame
 is still running, PT keeps counting modulo 4 x FRAME_PERIOD and requests
-again one period later. Only a single device or the master has a
-period timer. The period timer stops when the run ends or has
-started FRAME_COUNT frames.
+again one period later. Only a single device or the master has a period
+timer. The period timer stops when the run ends, when it has started
+FRAME_COUNT frames, or when STOP is given. A frame started by software or the
+trigger during a periodic run restarts PT at its FT = 0.
 
 6.6 STOP and ABORT
 ------------------
 
 STOP ends the run at the end of the running or pending frame, or at once if
-neither exists. ABORT ends the run at once. A pending frame is cancelled and a
+neither exists. ABORT ends the run at once. Both take effect one cycle after
+the command cycle. A frame-start request accepted in the command cycle
+belongs to the run that STOP or ABORT ends, so START and STOP in one write
+play one frame and end the run, and START and ABORT in one write play
+nothing. A pending frame is cancelled and a
 running frame stops: from the second cycle after the command cycle
 ``o_tx_en``, ``o_rx_en``, ``o_adc_win`` and ``o_adc_sample`` are low,
 ``o_fcw_valid`` stays low and ``o_fcw`` holds its value. An aborted frame
@@ -511,7 +540,8 @@ For tick t inside chirp n (from the end of chirp n - 1 to E(n)), A(t) is:
   extended to 48 bits and the sum is modulo 2^48;
 * for E(n - 1) < 4t < R(n) (the return), A(t) steps from A(t - 1) toward
   START x 2^16 by RET_SLOPE x 2^16 and is clamped exactly on it. Values are
-  compared as unsigned 48-bit numbers.
+  compared as unsigned 48-bit numbers, and a step that would pass the start
+  word, including past 0 or 2^48, ends exactly on it.
 
 The word at the ramp end is therefore START + SLOPE x STEPS / 2^16 exactly, as
 a 48-bit sum, with no drift from chirp to chirp.
@@ -520,10 +550,12 @@ a 48-bit sum, with no drift from chirp to chirp.
 -----------------
 
 A return from the end word of chirp n - 1 to the start word of chirp n takes
-ceil(|A(E(n - 1)/4) - START x 2^16| / (RET_SLOPE x 2^16)) ticks and must end
-before R(n), that is within 4 x IDLE - 4 cycles plus any burst idle. If the
-accumulator is not equal to START x 2^16 in the tick before R(n), the load
-still takes place and a late event with cause RETURN is counted.
+ceil(Δ / (RET_SLOPE x 2^16)) ticks, where Δ is the distance between the
+accumulator at E(n - 1) and START x 2^16. It must end before R(n), that is
+within 4 x IDLE - 4 cycles plus any burst idle. Because RET_SLOPE is in whole
+FCW units, a full-scale return fits into a 2 us idle. If the accumulator is
+not equal to START x 2^16 in the tick before R(n), the load still takes place
+and a late event with cause RETURN is counted at FT = R(n).
 
 8 Transmit, Receive and Power
 =============================
@@ -541,7 +573,7 @@ The phase code of transmitter t for chirp n is
 
 with PH_INIT and PH_INC from chirp n's profile and BPM from its table entry.
 ``o_tx_phase`` takes the codes of chirp 0 at FT = 0 and those of chirp n at
-FT = E(n - 1) + TX_LAG. Rule 2 makes every transmitter low at that time, so a
+FT = E(n - 1) + TX_LAG, whether or not chirp n - 1 enabled a transmitter. Rule 2 makes every transmitter low at that time, so a
 phase code changes only while its transmitter is disabled.
 
 8.2 Receiver and ADC
@@ -562,8 +594,10 @@ Every output is gated by its domain's settled state (8.5): TX for
 ``o_tx_en``, RX for ``o_rx_en``, and ADC for ``o_adc_win`` and
 ``o_adc_sample``. An output rises at its time only if its domain is settled
 in the cycle before; otherwise it stays low for the whole window of that chirp
-and one late event is counted. An output is forced low from the cycle after
-its domain stops being settled. The PLL is checked at FT = S(n): if it is not
+and one late event is counted at the rise time (one per chirp and domain, and
+for TX only when the chirp enables a transmitter). An output is forced low
+from the cycle after its domain stops being settled and stays low until the
+end of that chirp's window. Only a suppressed rise counts a late event. The PLL is checked at FT = S(n): if it is not
 settled in the cycle before, a late event with cause PLL is counted, and the
 ramp still runs. No transmitter is ever enabled while its domain is not
 settled.
@@ -589,7 +623,10 @@ listed in the following table.
    === ========= ==============================================================
 
 A configuration that passes the commit check never has a DESC late event. If
-one occurs, the frame is stopped as by ABORT, so no output is left on.
+descriptor n has not been accepted by the ramp and event units by
+FT = S(n) - 2, the DESC event and a flush are raised at FT = S(n) - 1. Chirp
+n does not start, no FRAME_END is raised, and the run ends as on ABORT, so no
+output is left on.
 
 8.5 Power Domains
 -----------------
@@ -598,39 +635,161 @@ The PLL, TX, RX and ADC domains each have a request ``o_pwr_req[d]``, an
 acknowledge ``i_pwr_ack[d]`` and the programmed WAKE_LAT and OFF_LAT. The
 power controller raises the acknowledge at most WAKE_LAT cycles after the
 request rises and lowers it at most OFF_LAT cycles after the request falls.
-The acknowledge passes a two-flop synchronizer. A domain is settled while its
-request is high and its synchronized acknowledge has risen since the request
-rose. A request is raised again only after the synchronized acknowledge has
-gone low, so an acknowledge left over from the last release never counts.
+The acknowledge passes a two-flop synchronizer, so the synchronized
+acknowledge in cycle c is the pin level at the end of cycle c - 2.
 
-The use window of a domain in chirp n is [S(n), E(n)) for the PLL, the
-transmitter window for TX (when any transmitter is enabled), the LNA window
-for RX and the ADC window for ADC. A request rises WAKE_LAT + 3 cycles before
-the domain's first use, never more than 16 cycles earlier than that. When a
-use ends, the domain is released if the next use starts more than WAKE_LAT +
-OFF_LAT + HOLD_MIN + 3 cycles later, and is otherwise kept on. The next use is
-known from a look-ahead cursor that walks the chirp sequence ahead of play, so
-a domain that skips chirps is still woken in time. PWR_FORCE keeps a domain
-requested.
+A domain is off, waking or settled. It is settled while its request is high
+and its synchronized acknowledge is high. A request rises only in the cycle
+after one in which the synchronized acknowledge is low, so an acknowledge
+left over from the previous release is never taken as settled. If the
+synchronized acknowledge falls while the request is high, the domain is not
+settled until it rises again.
 
-If the acknowledge does not come within ACK_TIMEOUT cycles of the request, the
-domain's error bit in PWR_STATUS is set and PWR_ERROR is raised, and the
-domain's outputs are held off until the acknowledge comes.
+The use windows of chirp n are listed in the following table. Times are
+those of 6.4, 8.1 and 8.2.
 
-PWR_STATUS holds [3:0] requests, [7:4] synchronized acknowledges, [11:8]
-settled states, [15:12] sticky errors (cleared with IRQ_STATUS bit 8) and
-[16] deep idle.
+.. table:: Use windows
+
+   ====== ================================= ================================
+   Domain Window                            Used when
+   ====== ================================= ================================
+   PLL    [S(n), E(n))                      Always
+   TX     [R(n) - TX_LEAD, E(n) + TX_LAG)   Any transmitter is enabled
+   RX     [A_ON - RX_LEAD, A_OFF + RX_LAG)  ADC_COUNT is not zero
+   ADC    [A_ON, A_OFF)                     ADC_COUNT is not zero
+   ====== ================================= ================================
+
+The uses of a domain are joined into intervals. A use that starts less than
+K = WAKE_LAT + OFF_LAT + HOLD_MIN + 6 cycles after the end of the previous
+use of the same domain joins that use's interval, and the domain is kept on
+through the gap. For an interval [u, e) the cycles are listed in the
+following table, for a controller that acknowledges exactly WAKE_LAT cycles
+after the request.
+
+.. table:: Interval timing
+
+   ============================== =================================
+   Event                          Cycle
+   ============================== =================================
+   Request rises                  FT = u - WAKE_LAT - 3
+   Synchronized acknowledge rises FT = u - 1, the domain is settled
+   Request falls (release)        FT = e
+   Earliest next request          FT = e + OFF_LAT + 3
+   ============================== =================================
+
+The K rule makes the next request of a released domain rise no earlier than
+FT = e + OFF_LAT + HOLD_MIN + 3, so it never waits for the acknowledge of a
+controller that meets OFF_LAT, and the domain stays off for at least HOLD_MIN
+cycles. A request is never high more than WAKE_LAT + 3 cycles before the
+start of its interval, except under PWR_FORCE or while a domain is kept on
+as described below. If the synchronized acknowledge is still high at the
+rise time (a controller slower than OFF_LAT), the request rises one cycle
+after it is first seen low, and the domain's outputs are suppressed and
+reported late (8.3) until it settles.
+
+The sequencer learns the uses from the scheduler's look-ahead cursor, which
+walks the chirp sequence from the frame-start notice, ahead of play. The
+cursor resolves chirp 0 within 32 cycles of the notice, and rule 8 makes the
+notice come at least max(WAKE_LAT + 3) + 64 cycles before FT = 0 on every device, so the
+first requests of a frame rise on time. The cursor is held so that it runs
+LOOK = max(WAKE_LAT + OFF_LAT) + HOLD_MIN + 22 cycles ahead of FT. Up to four
+intervals per domain that have not yet started are stored. A use that finds
+four stored intervals joins the last of them, so the domain is kept on
+through that gap rather than miss a later wake.
+
+A release at FT = e needs the cursor to have passed e + K. Near the frame
+start with a large OFF_LAT or HOLD_MIN it may not have, and the domain is
+then kept on and released in the first later cycle t in which no use is
+known to start before t + K. A domain with nothing left in the frame is
+released at the end of its last use.
+
+PWR_FORCE bit d raises the request of domain d as soon as the synchronized
+acknowledge is low and keeps it high while the bit is set. When the bit is
+cleared, the domain is released in the first cycle in which it has no use
+within K cycles.
+
+On ABORT, and on a DESC late event, every domain that is not forced is
+released and its stored intervals are dropped. The requests are low from the
+second cycle after the command cycle, as the outputs in 6.6.
+
+ACK_TIMEOUT is counted from the first cycle in which the request is high, or
+from the cycle in which the synchronized acknowledge falls while the request
+is high. If
+the synchronized acknowledge is still low ACK_TIMEOUT cycles later, the
+domain's error bit is set from the next cycle and PWR_ERROR is raised once.
+The error bit stays set until the synchronized acknowledge rises or the
+request falls. ACK_TIMEOUT = 0 turns the check off. The domain's outputs stay
+off while it is not settled.
+
+The PWR_STATUS fields are listed in the following table. Every field is live.
+
+.. table:: PWR_STATUS
+
+   ======= ========= ==============================================
+   Bits    Name      Meaning
+   ======= ========= ==============================================
+   [3:0]   REQ       ``o_pwr_req``
+   [7:4]   ACK       Synchronized acknowledges
+   [11:8]  SETTLED   Settled domains
+   [15:12] ERROR     Acknowledge missing past ACK_TIMEOUT
+   [16]    DEEP_IDLE ``o_deep_idle``
+   ======= ========= ==============================================
 
 8.6 Deep Idle
 -------------
 
-With DEEP_IDLE_EN set, the block enters deep idle when no frame or round is
-running or pending, every domain is released with its acknowledge low, and
-the next known frame start is at least DEEP_IDLE_MIN cycles away. In deep idle
-only the time base, the period timer, the wake detectors and the cascade
-receive and frame-start path are clocked. Deep idle ends on an APB select,
-a trigger edge, upstream link activity, or the period timer reaching
-DEEP_IDLE_MIN cycles before its request. ``o_deep_idle`` is high in deep idle.
+With DEEP_IDLE_EN set, the block enters deep idle when the following
+conditions have held in each of 16 consecutive cycles:
+
+* no frame is pending or running and no measurement round runs;
+* every domain is off, with its synchronized acknowledge low and its
+  PWR_FORCE bit clear;
+* the period timer's next request is more than DEEP_IDLE_MIN + 1 cycles
+  away, or no request is scheduled;
+* no wake event (below) occurred.
+
+A run may stay active in deep idle, so a periodic run sleeps between frames.
+``o_deep_idle`` and STATUS.DEEP_IDLE are high from the cycle after the
+sixteenth. The 16 cycles let the units finish the work that follows a frame
+end, such as an automatic round.
+
+Deep idle ends on any of the following wake events:
+
+* ``i_psel`` high;
+* a rising edge of the synchronized ``i_trigger``;
+* an edge seen by the upstream symbol receiver;
+* a frame-start notice, a pending or running frame or a round;
+* DEEP_IDLE_EN cleared or a PWR_FORCE bit set.
+
+``o_deep_idle`` is low from the cycle after the wake event. The period timer
+ends deep idle on its own, so that ``o_deep_idle`` is low from the cycle
+DEEP_IDLE_MIN cycles before the timer's request (6.5).
+
+The clocking in deep idle is listed in the following table. The units keep
+their state and every output holds its value.
+
+.. table:: Deep idle clocking
+
+   ================= ======================================== ========================================
+   Unit              Clocked                                  Stopped
+   ================= ======================================== ========================================
+   Configuration     Everything, APB accesses are served
+   Scheduler         FT, period timer, trigger edge,          Resolver and look-ahead cursor
+                     frame-start notice
+   Ramp, TX and RX                                            Everything
+   Cascade           Upstream symbol receiver, FS decode      Probe and round logic
+                     and forwarding, frame-start timing
+   Time base         Everything
+   Power sequencer   Everything
+   ================= ======================================== ========================================
+
+The upstream symbol receiver is never stopped, because a slave must time the
+first edge of an FS that ends its deep idle. Outside deep idle every unit is
+clocked. A frame becomes pending no earlier than the cycle after its request,
+and every request source ends deep idle by then (the APB access for
+CTRL.START, the synchronized trigger edge, the period timer DEEP_IDLE_MIN
+cycles ahead, and the first edge of an FS on a slave). Every unit is
+therefore clocked whenever a frame is pending or running or a round runs.
 
 9 Cascade Synchronization
 =========================
@@ -639,14 +798,47 @@ DEEP_IDLE_MIN cycles before its request. ``o_deep_idle`` is high in deep idle.
 ---------
 
 All devices of a chain share the 40 MHz reference, so their clocks have one
-frequency and fixed unknown phases. Device k (position k, master k = 0) drives
-the down wire to device k + 1 through its PHY launch delay line and samples
-the echo wire from device k + 1. Device k + 1 samples the down wire and, while
-it asserts ``o_up_echo_en``, its PHY loops the down wire back onto the echo
-wire. A device with CSYNC_CFG.LAST set has no downstream device.
+frequency and fixed unknown phases. Device k (POSITION k, master k = 0)
+drives the down wire to device k + 1 through its PHY launch delay line and
+samples the echo wire from device k + 1. Device k + 1 samples the down wire
+and, while it asserts ``o_up_echo_en``, its PHY loops the down wire back onto
+the echo wire. The wires of one hop are listed in the following table.
 
-9.2 PHY Timing
---------------
+.. table:: Hop wires
+
+   ============ ============== ============== ====================================
+   Wire         Driven by      Sampled by     Ports
+   ============ ============== ============== ====================================
+   Down wire    Device k       Device k + 1   ``o_dn_level``, ``o_dn_code`` on k,
+                                              ``i_up_therm`` on k + 1
+   Echo wire    PHY of k + 1   Device k       ``o_up_echo_en`` on k + 1,
+                                              ``i_dn_therm`` on k
+   ============ ============== ============== ====================================
+
+CSYNC_CFG.ROLE selects what a device does on the link, as listed in the
+following table. A device with CSYNC_CFG.LAST set has no downstream device.
+It never drives ``o_dn_level`` (the output stays low), forwards no symbol,
+launches no probe and keeps DELAY_VALID low. The commit check (rule 7)
+requires POSITION 0 on a single device and on the master, and 1 to
+MAX_DEV - 1 on a slave.
+
+.. table:: Roles
+
+   ====== ============================ =========================== ======================
+   Role   Frame starts from            Upstream wire               Downstream wire
+   ====== ============================ =========================== ======================
+   Single Software, trigger, period    Ignored                     Idle (low)
+   Master Software, trigger, period    Ignored                     FS, ROUND, probes
+   Slave  FS symbols only              Symbols decoded, echo       FS, ROUND, probes
+                                       enabled in rounds           forwarded (not LAST)
+   ====== ============================ =========================== ======================
+
+A slave ignores ``i_start_req``. A single device ignores CTRL.ROUND, and a
+single device and a master ignore ``i_up_therm`` (no link activity is
+reported).
+
+9.2 PHY Timing and Launches
+---------------------------
 
 The PHY constants are listed in the following table.
 
@@ -658,55 +850,276 @@ The PHY constants are listed in the following table.
    PHY_TX_LAT     2 cycles    ``o_dn_level`` change to the pin transition
    PHY_RX_LAT     2 cycles    Sample instant to the vector at the sampler port
    PHY_LOOP       128/512 T   Loopback delay from the down pin to the echo pin
+   HOP_CYCLES     32 cycles   Master-grid distance between neighbouring devices
    ============== =========== ======================================================
+
+Times inside a device are counted in its own clock. The local time 512c + f
+(in 1/512 cycle) names the instant t(c) + f x T/512, where t(c) is the clock
+edge that starts cycle c.
 
 A change of ``o_dn_level`` that appears at the clock edge starting cycle c,
 with ``o_dn_code`` = x in cycle c, reaches the pin at t(c) + PHY_TX_LAT x T +
-x x T/64, where t(c) is that clock edge. Bit j of a sampler vector presented in
-cycle c is the wire level at t(c) - PHY_RX_LAT x T + j x T/8, for j = 0 to 7.
+x x T/64, that is at local time 512(c + 2) + 8x. Bit j of a sampler vector
+presented in cycle c is the wire level at t(c) - PHY_RX_LAT x T + j x T/8
+(local time 512(c - 2) + 64j), for j = 0 to 7. The loopback is modelled
+outside the block and adds PHY_LOOP to the echo path.
+
+Every launch on the down wire is aimed at a master-grid instant at the
+downstream device (9.5). A launch of device k for the master-grid instant g
+(a local cycle number of device k, 9.5) with sweep s taps and rounding offset
+rho is formed as the value
+
+  V = 1024 x g + 2 x PHI - D + 16 x s + rho   (in 1/1024 cycle)
+
+  Q = floor(V / 16)                           (in 1/64 cycle)
+
+``o_dn_level`` rises in cycle floor(Q / 64) - PHY_TX_LAT with ``o_dn_code``
+= Q mod 64, and falls with the same code exactly W cycles later, where W is
+the symbol width. The code is held from the rise through the fall. ROUND and
+FS launches use s = 0 and rho = 8, so Q is V rounded to the nearest 1/64
+cycle. Probe launches use the sweep and dither of 9.4. Because the cycle and
+the code are both taken from Q, a value that rounds up to a whole cycle
+becomes code 0 in the next cycle. On the master PHI is 0.
 
 9.3 Symbols
 -----------
 
-Symbols on the down wire are high pulses whose width names them: PROBE is 2
-cycles, ROUND 4 cycles and FS 6 cycles. The receiver takes each edge position
-from the count of ones in the sampler vector, to one eighth of a cycle, and
-accepts a width within half a cycle of nominal. Any other pulse is a symbol
-error.
+Symbols are high pulses whose width names them, as listed in the following
+table. A width is accepted within half a cycle of nominal, limits included.
+
+.. table:: Symbols
+
+   ====== ============= ============== ==========================================
+   Symbol Width         Accepted W     Use
+   ====== ============= ============== ==========================================
+   PROBE  2 cycles      768 to 1280    Probe slot of a round (9.4)
+   ROUND  4 cycles      1792 to 2304   Start of a measurement round (9.4)
+   FS     6 cycles      2816 to 3328   Frame start (9.6)
+   ====== ============= ============== ==========================================
+
+The receiver follows bit 7 of the sampler vectors. A rising edge lies in the
+vector of cycle c when bit 7 of the vector of cycle c - 1 is 0 and bit 7 of
+the vector of cycle c is 1. With n ones in that vector, its edge reading is
+
+  E = 512(c - PHY_RX_LAT) + 64(8 - n) - 32   (local time in 1/512 cycle)
+
+which is the centre of the sampler bin that holds the edge. A falling edge is
+found the same way with bit 7 going from 1 to 0, and n is then the number of
+zeros. Counting bits rather than searching for the transition keeps a
+bubble from moving an edge by more than one bin. Activity inside one vector
+that leaves bit 7 unchanged makes no edge. A pulse is the pair of a rising
+edge and the next falling edge, and its width is W = E_fall - E_rise. A pulse
+whose width is outside every range of the table is a symbol error.
+
+The vector holding the falling edge of a pulse is presented in cycle v. The
+device acts on the symbol in cycle v + 3, and pulses ``o_fs_notice`` and
+``o_error`` for that symbol in cycle v + 5. On a slave ``o_link_activity`` is
+high in cycle c + 2 for every rising edge in the vector of cycle c. A pulse
+that is already high when reset ends is ignored.
 
 9.4 Rounds
 ----------
 
-[The cascade synchronizer section is extended with the symbol, round and
-estimate rules.]
+A measurement round sends 64 probes down every hop of the chain and measures
+each hop in both directions. The master starts ROUNDS rounds back to back on
+CTRL.ROUND and, with AUTO_ROUND set, after every frame end (FT = FE). A
+request for rounds made while a frame is pending or running, or while rounds
+run, is held and acted on in the first cycle s in which no frame is pending
+or running, no frame-start request is accepted and no round runs. ROUNDS = 0
+starts no round. Round i (from 0) of the master has the reference instant
+R0(i) = s + 32 + 2176 x i. A slave starts a round when it decodes a ROUND
+while no round runs and no frame is pending or running on it. Its reference
+instant g_R is the ROUND's arrival snapped to the master grid as for an FS
+(9.6), and lies 32k cycles after R0(i) on device k. A ROUND decoded on a
+slave while a frame is pending or running is ignored, is not forwarded and
+raises CSYNC_ERROR.
+
+The events of a round on device k are listed in the following table,
+relative to g_R (R0(i) on the master). Probe j is numbered 0 to 63.
+
+.. table:: Round timing
+
+   ============================== ============================== ===================
+   Event                          Master-grid instant            Wire
+   ============================== ============================== ===================
+   ROUND arrives (slave)          g_R                            Upstream
+   ROUND launched (not LAST)      for g_R + 32 downstream        Downstream
+   Upstream probe j arrives       B + 32(j + 1), see 9.5         Upstream
+   Probe j launched (not LAST)    for g_R + 32(j + 2) + sweep    Downstream
+   Round end, commit              g_R + 2112                     None
+   Next ROUND arrives             g_R + 2176                     Upstream
+   ============================== ============================== ===================
+
+In probe slot j the probe is launched with sweep s = j mod 8 taps and
+rounding offset rho = 2 x floor(j / 8) + 1 (9.2). The sweep steps the probe
+through the eight 1/64-cycle taps of one sampler bin, and the offset dithers
+the rounding of the launch over the centred sub-tap steps (i + 1/2)/8 of a
+tap, i = floor(j / 8), so the mean launch over the round carries no rounding
+bias. Every (s, i) pair is used exactly once in a round. Both edges of every
+probe are timed, so a round gives 128 samples on each side of a device.
+
+A slave asserts ``o_up_echo_en`` from cycle v + 4 after its ROUND (9.3)
+through cycle g_R + 2112, or until the round is aborted. A master with LAST
+set launches nothing but still runs the round timing and raises CSYNC_DONE
+at every round end. ROUND_ACTIVE is high on the master from s + 1 until the end of
+its last round, and on a slave from cycle v + 4 until its round end.
+
+A frame-start request accepted on the master, or an FS decoded on a slave,
+aborts the round at once. Every device drops its partial sums, its error
+flags, the rest of its rounds and any held request for rounds when it sees
+the FS, commits nothing and
+raises neither CSYNC_DONE nor CSYNC_ERROR for the aborted round. A probe
+pulse already on the wire completes. The master's FS rises on the down wire at
+least 54 cycles after the request, more than one probe slot after the last
+probe it may have launched.
 
 9.5 Estimates
 -------------
 
-PHI is the phase of the master's clock edges in the device's own time, in
-1/512 cycle, and is zero on the master. D is the delay of the downstream hop,
-in 1/1024 cycle. Estimates are formed only from a complete round of 64 good
-probes as the rounded mean (sum + 64) >> 7 of 128 edge samples, committed at
-the end of the round, and used by the next round's launches and the next frame
-start, never inside a running frame.
+PHI is the position of the master's clock edges in the device's own time:
+every master clock edge lies PHI/512 cycle after a local clock edge. It is
+kept in 1/512 cycle and is zero on the master. The master-grid instant g of
+device k is the local time 512g + PHI. D is the one-way delay of the
+downstream hop, from the down pin of device k to the sampler of device k + 1,
+kept in 1/1024 cycle. A device launches every symbol D before the
+master-grid instant at which it is to arrive (9.2), so with exact estimates
+an FS or ROUND that the master launches for T0 + 32 reaches device k at
+T0 + 32k. Each device numbers master-grid instants by its own cycles, so an
+instant written T0 + x on device k is the one x cycles after T0.
+
+The upstream side (slave only) forms PHI. Let B be floor(E/512) for the
+rising edge reading E of the ROUND that started the round. The nominal
+position of slot j is the local time N(j) = 512(B + 32(j + 1)). A PROBE
+belongs to slot j when its rising edge reading lies in
+[N(j) - 8192, N(j) + 8192). For the probe of slot j with readings E_rise and
+E_fall the samples are
+
+  s_rise = E_rise - N(j) - 8(j mod 8)
+
+  s_fall = E_fall - 1024 - N(j) - 8(j mod 8)
+
+as signed values in 1/512 cycle. Because they are measured from a fixed
+slot position rather than wrapped into one cycle, readings that fall on both
+sides of a clock edge average correctly. Then
+
+  PHI = ((sum of the 128 samples + 64) >> 7) mod 512
+
+where >> is an arithmetic shift (floor division by 128).
+
+The downstream side (master and slave, not LAST) forms D. The probe of slot j
+is launched at local time 8Q(j) (9.2). An echo PROBE belongs to slot j when
+its rising edge reading E' satisfies 0 <= E' - 8Q(j) < 6144, that is
+within 12 cycles of the launch. Its samples are
+
+  t_rise = E'_rise - 8Q(j) - 128
+
+  t_fall = E'_fall - 1024 - 8Q(j) - 128
+
+and D = (sum of the 128 samples + 64) >> 7, with a negative result taken
+as 0. The samples are in 1/512 cycle and D is kept in 1/1024 cycle, so D is
+(mean round trip - PHY_LOOP) / 2 and the halving is exact. The echo window
+bounds D below 6144.
+
+A side fails the round on any of the following, and sets its error flag:
+
+* a slot without a PROBE (missing pulse);
+* a second PROBE in one slot (duplicate pulse);
+* a symbol error, or a ROUND, on that side's wire during the round;
+* for the upstream side, a pulse outside every slot window during the round;
+* for the downstream side, an echo pulse that belongs to no slot.
+
+At the round end each side that has no error commits its estimate, and its
+valid flag (PHI_VALID, DELAY_VALID) is set. A side with an error keeps its
+previous estimate and valid flag. The error flags of the round are copied to
+ERR_UP and ERR_DN, and if either is set CSYNC_ERROR is raised once. The new
+estimates are visible in the cycle of the round end, g_R + 2112, and are used
+by the launches of the next round and by the next frame start. Since a round
+never overlaps a frame (9.4, 9.6), the estimates never change inside a
+running frame. After reset PHI and D are 0 and both flags are clear. The
+estimates are kept across a swap.
+
+A cold chain settles in one round per device, because device k + 1 measures
+against the launches of device k. A chain of N devices needs ROUNDS >= N.
 
 9.6 Frame Start in a Chain
 --------------------------
 
-The master launches FS for the master-grid instant T0 = r + 32, which reaches
-device k at T0 + 32 x k. Every device starts its frame at T0 + FS_LATENCY on
-the master grid. The start instant is one fixed-point value rounded to 1/64
-cycle: ``o_fs_strobe`` is high in the cycle whose edge lies at or before the
-instant, and ``o_fs_code`` gives the remainder in 1/64 cycle, so that the
-frame starts at the strobe edge plus ``o_fs_code`` x T/64. A remainder that
-rounds up to 64/64 becomes code 0 one cycle later. On a single device and on
-the master ``o_fs_code`` is 0.
+On a single device and on the master, a frame-start request accepted in
+cycle r gives the reference instant T0 = r + 32. The block pulses
+``o_fs_notice`` in cycle r + 1 with ``o_fs_lead`` = 32 + FS_LATENCY - 1,
+``o_fs_strobe`` is high in cycle T0 + FS_LATENCY and ``o_fs_code`` is 0. The
+32-cycle guard of one probe slot lets the last probe and its echo clear the
+link. A master without LAST launches FS for the master-grid instant T0 + 32
+at device 1.
+
+A slave at POSITION k decodes the FS that reaches it at the master-grid
+instant g_A = T0 + 32k. From the rising edge reading E of the FS it takes
+
+  g_A = floor((E - PHI + 256) / 512)
+
+which is the master-grid instant nearest to the reading. Without LAST it
+forwards FS for the instant g_A + 32 at device k + 1. The local frame start
+is the instant 512(g_A + FS_LATENCY - 32k) + PHI, rounded to 1/64 cycle. With
+p = floor((PHI + 4) / 8), from 0 to 64:
+
+* ``o_fs_strobe`` is high in cycle S = g_A + FS_LATENCY - 32k + floor(p / 64);
+* ``o_fs_code`` = p mod 64 in that cycle.
+
+The frame therefore starts at the strobe edge plus ``o_fs_code`` x T/64 on
+every device, at the master-grid instant T0 + FS_LATENCY. A fraction that
+rounds up to 64/64 becomes code 0 one cycle later and is never code 0 in the
+same cycle. ``o_fs_code`` holds its value until the next strobe. The slave
+pulses ``o_fs_notice`` in cycle n = v + 5 (9.3), with ``o_fs_lead`` = S - n,
+and ``o_fs_pending`` is high in cycle n. The notice comes at most 16 cycles
+after g_A, so the lead on a slave is at least FS_LATENCY - 32k - 16.
+
+An FS decoded on a slave while a frame is pending or running is ignored and
+not forwarded. It pulses ``o_overrun`` (OVERRUN_COUNT, TRIG_OVERRUN) and
+``o_error`` (CSYNC_ERROR). A malformed pulse outside a round is ignored and
+raises CSYNC_ERROR. A PROBE outside a round is ignored without an error.
+
+With the chain conditions of the chain model (hop delays of 0.5 ns to 6 ns,
+30 ps rms jitter on every edge, up to 50 ps forward-to-return asymmetry),
+after ROUNDS >= N rounds every device starts its frame within 250 ps of the
+master. The error of device k is half the asymmetry of each hop above it,
+plus the estimation noise of those hops and the rounding of its own code.
 
 9.7 Status
 ----------
 
-CSYNC_STATUS holds [0] PHI_VALID, [1] DELAY_VALID, [2] ROUND_ACTIVE, [3]
-ERR_UP and [4] ERR_DN of the last round.
+The cascade status registers are listed in the following table.
+
+.. table:: Cascade status
+
+   ============= ======== ===============================================================
+   Register      Bits     Content
+   ============= ======== ===============================================================
+   CSYNC_STATUS  [0]      PHI_VALID, 1 on the master, 0 on a single device
+                 [1]      DELAY_VALID, 0 on a single device and with LAST set
+                 [2]      ROUND_ACTIVE (9.4)
+                 [3]      ERR_UP, upstream error in the last completed round
+                 [4]      ERR_DN, downstream error in the last completed round
+   CSYNC_PHI     [8:0]    PHI in 1/512 cycle, 0 on a single device and on the master
+   CSYNC_DELAY   [15:0]   D in 1/1024 cycle
+   CSYNC_ERR_CNT [31:0]   Count of ``o_error`` pulses, saturating
+   ============= ======== ===============================================================
+
+CSYNC_DONE is raised at the end of every round that was not aborted.
+``o_error`` pulses for a round that ended with ERR_UP or ERR_DN, for a
+malformed pulse outside a round, and for an FS or ROUND rejected because a
+frame is pending or running. Events in one cycle give one pulse.
+
+9.8 Clocking and Deep Idle
+--------------------------
+
+The upstream symbol receiver, the FS decode, the frame-start timing, the
+launch stage and FS forwarding run on ``i_clk`` and are never gated, so a
+slave in deep idle sees the first edge of an FS. The round logic (slot
+timing, probe launches, the echo receiver, the sums and the estimates) runs
+on a clock gated by ``i_cen_round``. The gate is held open during reset. A
+ROUND that reaches a slave in deep idle raises ``o_link_activity`` at its
+rising edge and ``o_round_active`` in cycle v + 4. ``i_cen_round`` must be
+high from 16 cycles after ``o_round_active`` rises until it falls.
 
 10 Time Base
 ============
@@ -749,10 +1162,13 @@ that cycle and an information word laid out in the following table.
 
 Timestamps enter a FIFO of TS_DEPTH entries. TS_TIME_LO, TS_TIME_HI and
 TS_INFO show the oldest entry (zero when empty), and a write to TS_POP removes
-it. When a frame start and a chirp start fall in one cycle, the frame start is
-written first. A timestamp that finds the FIFO full is dropped, the overflow
-flag is set and TS_OVERFLOW is raised. TS_LEVEL is raised when the level
-reaches TS_LEVEL (not zero).
+it. The frame start and the start of chirp 0 fall in one cycle: the frame
+start entry is written in that cycle and the chirp entry one cycle later,
+with the time of the frame-start cycle, and its full check is made in the
+later cycle. A timestamp that finds the FIFO full is dropped, the overflow
+flag is set and TS_OVERFLOW is raised. TS_LEVEL is raised by a push without a
+pop that brings the level to TS_LEVEL (not zero). A write to TS_POP removes
+the head entry in the cycle after the write's ``o_pready`` cycle.
 
 11 Interrupts
 =============
@@ -800,7 +1216,9 @@ The error cases and their outcome are listed in the following table.
    Descriptor not ready, return not done, domain not settled Event suppressed or forced safe, LATE
    Acknowledge missing past ACK_TIMEOUT                      PWR_ERROR, domain outputs held off
    Lost, duplicated or malformed probe                       Round estimate discarded, CSYNC_ERROR
-   Malformed FS, or FS while a frame runs                    FS ignored, CSYNC_ERROR
+   Malformed FS                                              FS ignored, CSYNC_ERROR
+   FS while a frame runs or is pending                       FS ignored and not forwarded, CSYNC_ERROR,
+                                                             OVERRUN_COUNT, TRIG_OVERRUN
    Timestamp FIFO full                                       Newest entry dropped, TS_OVERFLOW
    ========================================================= ==========================================
 
@@ -818,6 +1236,7 @@ Requests that meet on one resource resolve as listed in the following table.
    Swap and frame-start request in one cycle  Swap first, the frame plays the new configuration
    Frame-start request and a running frame    Request dropped
    Event and its IRQ_STATUS clear in a cycle  Bit stays set
+   Event and its counter clear in a cycle     Counter holds the count of that cycle's events
    FS and a measurement round                 Round aborted, partial sums dropped
    Frame start and chirp start timestamps     Frame start entry first
    TS_POP and a push in one cycle             Both take effect
