@@ -1,0 +1,25 @@
+// ============================================================================
+// waivers.vlt : Verilator lint waivers
+// ============================================================================
+
+`verilator_config
+
+// ============================================================================
+// Shared package
+// ============================================================================
+
+// The package holds the whole register map and the constants of both builds,
+// and each build and unit reads only its own part of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/fw_pkg.sv"
+
+// Phase codes wrap modulo 64, so phase_code keeps only the low six bits of
+// its 6 x 6 product.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_pkg.sv" -match "*'product'*"
+
+// ============================================================================
+// Wrappers
+// ============================================================================
+
+// The address range assertion of fw_ram_sp is constant where DEPTH fills the
+// whole address range. It is kept because other depths need it.
+lint_off -rule UNSIGNED -file "*rtl/lib/fw_ram_sp.sv" -match "*Comparison is constant*"

@@ -1,0 +1,51 @@
+# ============================================================================
+# config.mk : layout settings for fw_rcs_top on ASAP7
+# ============================================================================
+
+FW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# ============================================================================
+# Design
+# ============================================================================
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = fw_rcs_top
+export DESIGN_NICKNAME  = flatworm_rcs
+
+export VERILOG_FILES    = $(addprefix $(FW_ROOT)/,$(shell grep -v -e '^[[:space:]]*$$' \
+                            -e '^[[:space:]]*//' $(FW_ROOT)/rtl/rcs.f))
+export VERILOG_DEFINES  = -D FW_ASIC_CELLS
+export SDC_FILE         = $(FW_ROOT)/syn/constraints.sdc
+
+# ============================================================================
+# Macros
+# ============================================================================
+
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+export MACRO_PLACE_HALO = 2 2
+
+# The RAM macros have abstract views only
+export GDS_ALLOW_EMPTY  = fake.*
+
+# ============================================================================
+# Corners
+# ============================================================================
+
+export CORNER           = WC
+export CORNERS          = WC BC
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Floorplan and placement
+# ============================================================================
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.55
+
+# ============================================================================
+# Hooks
+# ============================================================================
+
+export PRE_CTS_TCL      = $(FW_ROOT)/syn/reset_timing.tcl
