@@ -1,0 +1,793 @@
+// ============================================================================
+// tb_chain.sv : cascade chain testbench of complete devices
+// ============================================================================
+
+`timescale 1ps / 1fs
+
+module tb_chain
+  import fw_pkg::*;
+  import fw_chain_pkg::*;
+#(
+  parameter int NUM_TX       = 4,
+  parameter int MAX_DEV      = 8,
+  parameter int NUM_PROFILES = 16,
+  parameter int TABLE_DEPTH  = 512,
+  parameter int TS_DEPTH     = 16,
+  parameter int NUM_DEV      = MAX_DEV
+);
+
+  // ==========================================================================
+  // Limits
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam string       BUILD             = (TABLE_DEPTH == 64) ? "small" : "large";
+  localparam real         TARGET_PS         = 250.0;
+  localparam int          WATCHDOG          = 400000;
+  localparam int          POLL_LIMIT        = 20000;
+  localparam int          RESET_CYCLES      = 16;
+  localparam logic [63:0] TIME_LOAD         = 64'h0000_0001_0010_0000;
+
+  // Estimate limits in 1/512 cycle (PHI) and 1/1024 cycle (D). With jitter the
+  // sampler bins no longer cancel over the sweep, and one round leaves about
+  // 2.5/512 rms on PHI per hop, adding up down the chain. The limit is 3.5
+  // sigma of that, so a bias of a few units per hop still shows deep in a chain.
+  localparam real         PHI_SIGMA_HOP     = 2.5;
+  localparam real         PHI_SIGMAS        = 3.5;
+  localparam real         DELAY_TOLERANCE   = 12.0;
+  // verilog_format: on
+
+  // ==========================================================================
+  // Devices and link
+  // ==========================================================================
+
+  wire  [NUM_DEV-1:0]              clk;
+  logic [NUM_DEV-1:0]              rst_n;
+  logic [NUM_DEV-1:0]              dn_level;
+  logic [NUM_DEV-1:0][ CODE_W-1:0] dn_code;
+  logic [NUM_DEV-1:0][THERM_W-1:0] dn_therm;
+  logic [NUM_DEV-1:0][THERM_W-1:0] up_therm;
+  logic [NUM_DEV-1:0]              up_echo_en;
+  logic [NUM_DEV-1:0]              fs_strobe;
+  logic [NUM_DEV-1:0][ CODE_W-1:0] fs_code;
+
+  fw_chain_link #(
+    .NUM_DEV(NUM_DEV)
+  ) u_link (
+    .o_clk       (clk),
+    .i_dn_level  (dn_level),
+    .i_dn_code   (dn_code),
+    .i_up_echo_en(up_echo_en),
+    .i_fs_strobe (fs_strobe),
+    .i_fs_code   (fs_code),
+    .o_up_therm  (up_therm),
+    .o_dn_therm  (dn_therm)
+  );
+
+  typedef struct {
+    bit                    write;
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] data;
+  } apb_request_t;
+
+  apb_request_t                  apb_queue        [NUM_DEV]                 [$];
+  int unsigned                   apb_posted       [NUM_DEV] = '{default: 0};
+  int unsigned                   apb_finished     [NUM_DEV] = '{default: 0};
+  logic         [APB_DATA_W-1:0] apb_rdata        [NUM_DEV];
+  bit                            apb_error        [NUM_DEV];
+  longint                        apb_edge         [NUM_DEV];
+  int                            apb_timeouts = 0;
+  int                            idle_entries     [NUM_DEV] = '{default: 0};
+
+  for (genvar device = 0; device < NUM_DEV; device++) begin : g_dev
+    logic                                psel;
+    logic                                penable;
+    logic                                pwrite;
+    logic [ APB_ADDR_W-1:0]              paddr;
+    logic [ APB_DATA_W-1:0]              pwdata;
+    logic [            3:0]              pstrb;
+    logic [ APB_DATA_W-1:0]              prdata;
+    logic                                pready;
+    logic                                pslverr;
+    logic                                irq;
+    logic [      FCW_W-1:0]              fcw;
+    logic                                fcw_valid;
+    logic [     NUM_TX-1:0]              tx_en;
+    logic [     NUM_TX-1:0][PHASE_W-1:0] tx_phase;
+    logic                                rx_en;
+    logic                                adc_win;
+    logic                                adc_sample;
+    logic [NUM_DOMAINS-1:0]              pwr_req;
+    logic                                deep_idle;
+    logic                                idle_seen = 1'b0;
+
+    fw_rcs_top #(
+      .NUM_TX      (NUM_TX),
+      .MAX_DEV     (MAX_DEV),
+      .NUM_PROFILES(NUM_PROFILES),
+      .TABLE_DEPTH (TABLE_DEPTH),
+      .TS_DEPTH    (TS_DEPTH)
+    ) u_dev (
+      .i_clk       (clk[device]),
+      .i_rst_n     (rst_n[device]),
+      .i_psel      (psel),
+      .i_penable   (penable),
+      .i_pwrite    (pwrite),
+      .i_paddr     (paddr),
+      .i_pwdata    (pwdata),
+      .i_pstrb     (pstrb),
+      .i_pprot     (3'b000),
+      .o_prdata    (prdata),
+      .o_pready    (pready),
+      .o_pslverr   (pslverr),
+      .o_irq       (irq),
+      .i_trigger   (1'b0),
+      .o_fcw       (fcw),
+      .o_fcw_valid (fcw_valid),
+      .o_tx_en     (tx_en),
+      .o_tx_phase  (tx_phase),
+      .o_rx_en     (rx_en),
+      .o_adc_win   (adc_win),
+      .o_adc_sample(adc_sample),
+      .o_pwr_req   (pwr_req),
+      .i_pwr_ack   (pwr_req),
+      .o_deep_idle (deep_idle),
+      .o_dn_level  (dn_level[device]),
+      .o_dn_code   (dn_code[device]),
+      .i_dn_therm  (dn_therm[device]),
+      .i_up_therm  (up_therm[device]),
+      .o_up_echo_en(up_echo_en[device]),
+      .o_fs_strobe (fs_strobe[device]),
+      .o_fs_code   (fs_code[device])
+    );
+
+    always @(posedge clk[device]) begin
+      if (rst_n[device] && deep_idle && !idle_seen) idle_entries[device]++;
+      idle_seen <= deep_idle;
+    end
+
+    // Reset is released at a falling edge, away from the sampling edge
+    initial begin
+      rst_n[device] = 1'b0;
+      wait (u_link.running);
+      repeat (RESET_CYCLES) @(posedge clk[device]);
+      @(negedge clk[device]);
+      rst_n[device] = 1'b1;
+    end
+
+    // APB master, serving this device's queue
+    initial begin
+      apb_request_t request;
+      int           wait_cycles;
+      psel    = 1'b0;
+      penable = 1'b0;
+      pwrite  = 1'b0;
+      paddr   = '0;
+      pwdata  = '0;
+      pstrb   = '0;
+      forever begin
+        @(posedge clk[device]);
+        if (rst_n[device] && apb_queue[device].size() > 0) begin
+          request = apb_queue[device][0];
+          psel    <= 1'b1;
+          penable <= 1'b0;
+          pwrite  <= request.write;
+          paddr   <= request.addr;
+          pwdata  <= request.write ? request.data : '0;
+          pstrb   <= request.write ? 4'hF : 4'h0;
+          @(posedge clk[device]);
+          penable <= 1'b1;
+          wait_cycles = 0;
+          do begin
+            @(posedge clk[device]);
+            wait_cycles++;
+          end while (!pready && wait_cycles < POLL_LIMIT);
+          if (!pready) apb_timeouts++;
+          apb_rdata[device] = prdata;
+          apb_error[device] = pslverr;
+          apb_edge[device]  = u_link.g_dev[device].edge_index;
+          psel    <= 1'b0;
+          penable <= 1'b0;
+          void'(apb_queue[device].pop_front());
+          apb_finished[device]++;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Run state and reporting
+  // ==========================================================================
+
+  string test_name;
+  int    seed;
+  int    devices;
+  int    frames;
+  int    fs_latency;
+  int    rounds;
+  bit    periodic;
+  int    frame_period;
+  bit    full_frame;
+  bit    deep_idle_test;
+  bit    timestamps;
+  int    errors = 0;
+  real   worst_ps = 0.0;
+  int    phi_read       [NUM_DEV] = '{default: 0};
+  fw_rng rng;
+
+  task automatic fail(string reason);
+    errors++;
+    $display("RESULT FAIL %s seed=%0d %s", test_name, seed, reason);
+    $error("%s", reason);
+    $finish;
+  endtask
+
+  function automatic void note_error(string message);
+    errors++;
+    $display("ERROR %s", message);
+  endfunction
+
+  // Cycle watchdog on the master clock
+  initial begin
+    wait (u_link.running);
+    repeat (WATCHDOG) @(posedge clk[0]);
+    fail($sformatf("watchdog after %0d master cycles", WATCHDOG));
+  end
+
+  // ==========================================================================
+  // Register access
+  // ==========================================================================
+
+  task automatic apb_access(int device, bit write, logic [APB_ADDR_W-1:0] addr,
+                            logic [APB_DATA_W-1:0] data, output logic [APB_DATA_W-1:0] rdata);
+    apb_request_t request;
+    int unsigned  ticket;
+    request.write = write;
+    request.addr  = addr;
+    request.data  = data;
+    apb_queue[device].push_back(request);
+    apb_posted[device]++;
+    ticket = apb_posted[device];
+    while (apb_finished[device] < ticket) @(posedge clk[device]);
+    rdata = apb_rdata[device];
+    if (apb_error[device]) begin
+      note_error($sformatf(
+                 "device %0d: PSLVERR on %s 0x%03h", device, write ? "write" : "read", addr));
+    end
+  endtask
+
+  task automatic reg_write(int device, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);
+    logic [APB_DATA_W-1:0] unused;
+    apb_access(device, 1'b1, addr, data, unused);
+  endtask
+
+  task automatic reg_read(int device, logic [APB_ADDR_W-1:0] addr,
+                          output logic [APB_DATA_W-1:0] data);
+    apb_access(device, 1'b0, addr, '0, data);
+  endtask
+
+  task automatic poll_clear(int device, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] mask,
+                            string what);
+    logic [APB_DATA_W-1:0] value;
+    int                    tries;
+    tries = 0;
+    do begin
+      reg_read(device, addr, value);
+      tries++;
+    end while ((value & mask) != 0 && tries < POLL_LIMIT);
+    if ((value & mask) != 0) fail($sformatf("device %0d: %s never cleared", device, what));
+  endtask
+
+  // ==========================================================================
+  // Chain geometry per test
+  // ==========================================================================
+
+  function automatic real phase_for_phi(real master_phase, real phi_units);
+    real phase;
+    phase = master_phase - phi_units * CYCLE_PS / 512.0;
+    while (phase < 0.0) phase += CYCLE_PS;
+    while (phase >= CYCLE_PS) phase -= CYCLE_PS;
+    return phase;
+  endfunction
+
+  task automatic plan_chain();
+    real master_phase;
+    real delay;
+    int  whole;
+    devices        = 2;
+    frames         = 3;
+    periodic       = 1'b0;
+    full_frame     = 1'b0;
+    deep_idle_test = 1'b0;
+    timestamps     = $test$plusargs("TIMESTAMPS");
+
+    case (test_name)
+      "chain2":         devices = 2;
+      "chain4":         devices = 4;
+      "chain8":         devices = 8;
+      "chain8_asym":    devices = 8;
+      "chain_wrap":     devices = 3;
+      "chain_phi_edge": devices = 4;
+      "chain_top4": begin
+        devices    = 4;
+        periodic   = 1'b1;
+        full_frame = 1'b1;
+      end
+      "chain_time": begin
+        devices    = 4;
+        timestamps = 1'b1;
+      end
+      "chain_deep_idle": begin
+        devices        = 3;
+        periodic       = 1'b1;
+        deep_idle_test = 1'b1;
+      end
+      default:          fail($sformatf("unknown test %s", test_name));
+    endcase
+    if (devices > NUM_DEV) begin
+      fail($sformatf("test needs %0d devices, build has %0d", devices, NUM_DEV));
+    end
+
+    // Random geometry first, directed tests override parts of it
+    for (int device = 0; device < devices; device++) begin
+      u_link.set_phase(device, rng.uniform_range(0.0, CYCLE_PS));
+      u_link.set_hop(device, rng.uniform_range(500.0, 6000.0), rng.uniform_range(-50.0, 50.0));
+    end
+    master_phase = u_link.phase_ps[0];
+
+    case (test_name)
+      "chain8_asym": begin
+        for (int hop = 0; hop < devices - 1; hop++)
+        u_link.set_hop(hop, u_link.forward_ps[hop], 50.0);
+      end
+
+      // Loop delay (2d + asymmetry + PHY_LOOP) within one sampler bin of a
+      // whole cycle on every hop, and cold down-wire arrivals likewise
+      "chain_wrap": begin
+        for (int hop = 0; hop < devices - 1; hop++) begin
+          whole = rng.range(1, 7);
+          delay = (whole * CYCLE_PS - PHY_LOOP_PS + rng.uniform_range(-BIN_PS, BIN_PS)) / 2.0;
+          if (delay < 500.0) delay += CYCLE_PS / 2.0;
+          u_link.set_hop(hop, delay, 0.0);
+          u_link.set_phase(hop + 1, phase_for_phi(
+                           u_link.phase_ps[hop],
+                           512.0 - (delay * 512.0 / CYCLE_PS) + rng.uniform_range(
+                               -64.0, 64.0)
+                           ));
+        end
+      end
+
+      // PHI just below a whole cycle and just above zero
+      // Symmetric hops keep the estimates near the true phases, which are
+      // aimed at the middle of each band
+      "chain_phi_edge": begin
+        for (int hop = 0; hop < devices - 1; hop++)
+        u_link.set_hop(hop, u_link.forward_ps[hop], 0.0);
+        u_link.set_phase(1, phase_for_phi(master_phase, rng.uniform_range(509.0, 510.5)));
+        u_link.set_phase(2, phase_for_phi(master_phase, rng.uniform_range(1.0, 2.5)));
+        u_link.set_phase(3, phase_for_phi(master_phase, rng.uniform_range(509.0, 510.5)));
+      end
+      default: ;
+    endcase
+
+    fs_latency   = HOP_CYCLES * devices + 96;
+    rounds       = devices;
+    frame_period = (fs_latency + 32 + 512) / TICK_CYCLES;
+  endtask
+
+  // ==========================================================================
+  // Device configuration
+  // ==========================================================================
+
+  task automatic configure_device(int device);
+    role_e                  role;
+    logic  [APB_DATA_W-1:0] value;
+    if (devices == 1) role = ROLE_SINGLE;
+    else if (device == 0) role = ROLE_MASTER;
+    else role = ROLE_SLAVE;
+
+    reg_read(device, REG_ID, value);
+    if (value[31:16] != ID_MAGIC)
+      note_error($sformatf("device %0d: ID reads 0x%08h", device, value));
+
+    value        = '0;
+    value[1:0]   = role;
+    value[6:4]   = POSITION_W'(device);
+    value[8]     = (device == devices - 1);
+    value[15:12] = 4'(rounds);
+    reg_write(device, REG_CSYNC_CFG, value);
+    reg_write(device, REG_FS_LATENCY, 32'(fs_latency));
+
+    // One short chirp: IDLE 1 tick, STEPS 16 ticks
+    reg_write(device, REG_PROFILE_BASE + APB_ADDR_W'(PRF_TIMING), {16'd16, 16'd1});
+
+    if (full_frame) begin
+      reg_write(device, REG_TX_TIMING, {4'd0, 12'd2, 4'd0, 12'd2});
+      reg_write(device, REG_RX_TIMING, {4'd0, 12'd1, 4'd0, 12'd1});
+      reg_write(device, REG_PROFILE_BASE + APB_ADDR_W'(PRF_TIMING), {16'd16, 16'd4});
+      reg_write(device, REG_PROFILE_BASE + APB_ADDR_W'(PRF_ADC), {16'd8, 16'd8});
+      reg_write(device, REG_PROFILE_BASE + APB_ADDR_W'(PRF_TX), 32'hF);
+      reg_write(device, REG_PWR_LAT_PLL, {16'd16, 16'd8});
+      reg_write(device, REG_PWR_LAT_TX, {16'd16, 16'd8});
+      reg_write(device, REG_PWR_LAT_RX, {16'd16, 16'd8});
+      reg_write(device, REG_PWR_LAT_ADC, {16'd16, 16'd8});
+      reg_write(device, REG_SF_BASE + APB_ADDR_W'(SF_RANGE), {16'd2, 16'd0});
+      reg_write(device, REG_TABLE_BASE, 32'h0000_0010);
+      reg_write(device, REG_TABLE_BASE + 4, 32'h0000_0020);
+    end
+
+    if (periodic && device == 0) begin
+      reg_write(device, REG_FRAME_PERIOD, 32'(frame_period));
+      reg_write(device, REG_FRAME_COUNT, 32'(frames));
+    end
+    if (timestamps) begin
+      reg_write(device, REG_TIME_LOAD_LO, TIME_LOAD[31:0]);
+      reg_write(device, REG_TIME_LOAD_HI, TIME_LOAD[63:32]);
+      reg_write(device, REG_TS_CFG, 32'h5);
+    end
+    if (deep_idle_test && device != 0) begin
+      reg_write(device, REG_PWR_IDLE, {1'b1, 7'd0, 24'd64});
+    end
+
+    reg_write(device, REG_COMMIT, 32'h1);
+    poll_clear(device, REG_STATUS, 32'h1 << 4, "COMMIT_BUSY");
+    reg_read(device, REG_CFG_ERR, value);
+    if (value[31]) begin
+      note_error($sformatf(
+                 "device %0d: commit failed, rule %0d index %0d", device, value[3:0], value[11:8]));
+    end
+  endtask
+
+  task automatic configure_chain();
+    for (int device = 0; device < devices; device++) begin
+      fork
+        automatic int index = device;
+        configure_device(index);
+      join_none
+    end
+    wait fork;
+  endtask
+
+  // ==========================================================================
+  // Measurement rounds
+  // ==========================================================================
+
+  // Each hop launches D early, so an asymmetric hop moves everything below it
+  // by half its asymmetry, and the error adds up down the chain
+  function automatic real expected_offset_ps(int device);
+    real offset;
+    offset = 0.0;
+    for (int hop = 0; hop < device; hop++) offset -= u_link.asymmetry_ps[hop] / 2.0;
+    return offset;
+  endfunction
+
+  function automatic real wrap_phi(real phi_units);
+    while (phi_units > 256.0) phi_units -= 512.0;
+    while (phi_units < -256.0) phi_units += 512.0;
+    return phi_units;
+  endfunction
+
+  task automatic run_rounds();
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] phi;
+    logic [APB_DATA_W-1:0] delay;
+    real                   phi_expected;
+    real                   phi_error;
+    real                   phi_limit;
+    real                   delay_expected;
+
+    reg_write(0, REG_CTRL, 32'h1 << CTRL_ROUND);
+    for (int device = 0; device < devices; device++) begin
+      poll_clear(device, REG_STATUS, 32'h1 << 8, "ROUND_ACTIVE");
+    end
+
+    for (int device = 0; device < devices; device++) begin
+      reg_read(device, REG_CSYNC_STATUS, status);
+      reg_read(device, REG_CSYNC_PHI, phi);
+      reg_read(device, REG_CSYNC_DELAY, delay);
+      phi_read[device] = int'(phi[PHI_W-1:0]);
+      phi_expected     = fw_chain_ideal_phi(device) + expected_offset_ps(device) * 512.0 / CYCLE_PS;
+      phi_error        = wrap_phi(real'(phi[PHI_W-1:0]) - phi_expected);
+      phi_limit        = PHI_SIGMAS * PHI_SIGMA_HOP * $sqrt(real'(device > 0 ? device : 1));
+      delay_expected   = (device < devices - 1) ? fw_chain_loop_delay(device) : 0.0;
+      $display(
+          "device %0d: status 0x%02h PHI %0d (expected %.1f, true %.1f) D %0d (expected %.1f, true %.1f)",
+          device, status[4:0], phi[PHI_W-1:0], phi_expected, fw_chain_ideal_phi(device),
+          delay[DELAY_W-1:0], delay_expected, (device < devices - 1) ? fw_chain_ideal_delay(device
+          ) : 0.0);
+
+      if (!status[0]) note_error($sformatf("device %0d: PHI_VALID low", device));
+      if (status[1] != (device < devices - 1)) begin
+        note_error($sformatf("device %0d: DELAY_VALID %0d", device, status[1]));
+      end
+      if (status[4:3] != 0) note_error($sformatf("device %0d: ERR_UP/ERR_DN set", device));
+      if (phi_error > phi_limit || phi_error < -phi_limit) begin
+        note_error($sformatf(
+                   "device %0d: PHI %0d is %.1f/512 from %.1f",
+                   device,
+                   phi[PHI_W-1:0],
+                   phi_error,
+                   phi_expected
+                   ));
+      end
+      if (device < devices - 1 &&
+          (real'(delay[DELAY_W-1:0]) - delay_expected > DELAY_TOLERANCE ||
+           delay_expected - real'(delay[DELAY_W-1:0]) > DELAY_TOLERANCE)) begin
+        note_error($sformatf(
+                   "device %0d: D %0d, expected %.1f", device, delay[DELAY_W-1:0], delay_expected));
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Frames
+  // ==========================================================================
+
+  // Strobe edge and code from the device's own PHI for the master instant
+  task automatic predict_strobe(int device, real master_ps, output longint strobe_edge,
+                                output int code);
+    longint base_edge;
+    longint best_edge;
+    real    best_distance;
+    real    distance;
+    int     rounded;
+    base_edge     = longint'($floor((master_ps - u_link.edge_time(device, 0)) / CYCLE_PS));
+    best_edge     = base_edge;
+    best_distance = 1.0e30;
+    for (longint edge_index = base_edge - 1; edge_index <= base_edge + 1; edge_index++) begin
+      distance = u_link.edge_time(device, edge_index) + phi_read[device] * CYCLE_PS / 512.0 -
+          master_ps;
+      if (distance < 0.0) distance = -distance;
+      if (distance < best_distance) begin
+        best_distance = distance;
+        best_edge     = edge_index;
+      end
+    end
+    rounded     = (phi_read[device] + 4) / 8;
+    strobe_edge = best_edge + longint'(rounded) / 64;
+    code        = rounded % 64;
+  endtask
+
+  task automatic check_frame(int frame, longint master_edge_expected);
+    real    master_ps;
+    real    offset_ps;
+    real    instant_ps;
+    real    magnitude;
+    longint strobe_edge;
+    longint expected_edge;
+    int     code;
+    int     expected_code;
+
+    master_ps = u_link.fs_instants[0][frame];
+    if (u_link.fs_edges[0][frame] != master_edge_expected) begin
+      note_error($sformatf(
+                 "frame %0d: master strobe at edge %0d, expected %0d",
+                 frame,
+                 u_link.fs_edges[0][frame],
+                 master_edge_expected
+                 ));
+    end
+    if (master_ps != u_link.edge_time(0, u_link.fs_edges[0][frame])) begin
+      note_error($sformatf("frame %0d: master frame-start code is not 0", frame));
+    end
+
+    for (int device = 1; device < devices; device++) begin
+      instant_ps  = u_link.fs_instants[device][frame];
+      strobe_edge = u_link.fs_edges[device][frame];
+      code        = int'((instant_ps - u_link.edge_time(device, strobe_edge)) / CODE_PS);
+      offset_ps   = instant_ps - fw_chain_fs_target(device, master_ps);
+      magnitude   = (offset_ps < 0.0) ? -offset_ps : offset_ps;
+      if (magnitude > worst_ps) worst_ps = magnitude;
+      predict_strobe(device, master_ps, expected_edge, expected_code);
+      $display(
+          "frame %0d device %0d: start %.1f ps (expected %.1f), edge %0d code %0d (ideal %0d %0d)",
+          frame, device, offset_ps, expected_offset_ps(device), strobe_edge, code,
+          fw_chain_fs_edge(device, master_ps), fw_chain_fs_code(device, master_ps));
+
+      if (magnitude > TARGET_PS) begin
+        note_error($sformatf(
+                   "frame %0d device %0d: start %.1f ps from the master", frame, device, offset_ps
+                   ));
+      end
+      if (strobe_edge != expected_edge || code != expected_code) begin
+        note_error($sformatf(
+                   {
+                     "frame %0d device %0d: strobe at edge %0d code %0d, PHI %0d ",
+                     "gives edge %0d code %0d"
+                   },
+                   frame,
+                   device,
+                   strobe_edge,
+                   code,
+                   phi_read[device],
+                   expected_edge,
+                   expected_code
+                   ));
+      end
+    end
+  endtask
+
+  task automatic wait_strobes(int count);
+    int waited;
+    waited = 0;
+    for (int device = 0; device < devices; device++) begin
+      while (u_link.fs_instants[device].size() < count && waited < 8 * fs_latency + 4096) begin
+        @(posedge clk[0]);
+        waited++;
+      end
+      if (u_link.fs_instants[device].size() < count) begin
+        fail($sformatf("device %0d: no frame start for frame %0d", device, count - 1));
+      end
+    end
+  endtask
+
+  task automatic run_frames();
+    longint expected_edge;
+    for (int frame = 0; frame < frames; frame++) begin
+      if (!periodic || frame == 0) begin
+        reg_write(0, REG_CTRL, 32'h1 << CTRL_START);
+        expected_edge = apb_edge[0] + longint'(HOP_CYCLES) + longint'(fs_latency);
+      end else begin
+        expected_edge = u_link.fs_edges[0][frame-1] + TICK_CYCLES * frame_period;
+      end
+      wait_strobes(frame + 1);
+      check_frame(frame, expected_edge);
+      for (int device = 0; device < devices; device++) begin
+        poll_clear(device, REG_STATUS, periodic ? 32'h4 : 32'h7, "frame activity");
+      end
+      if (timestamps && frame == 0) begin
+        for (int device = 0; device < devices; device++) begin
+          reg_write(device, REG_TS_CFG, 32'h1);
+          reg_write(device, REG_COMMIT, 32'h1);
+          poll_clear(device, REG_STATUS, 32'h1 << 4, "COMMIT_BUSY");
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Frame-start timestamps
+  // ==========================================================================
+
+  // Frame 0 aligns every time base to TIME_LOAD at its own start instant.
+  // Later frames run unaligned, so each device's timestamp plus its code
+  // must differ from the master's exactly as its start instants do.
+  task automatic compare_timestamps();
+    logic   [APB_DATA_W-1:0] low;
+    logic   [APB_DATA_W-1:0] high;
+    logic   [APB_DATA_W-1:0] info;
+    longint                  stamp          [NUM_DEV][$];
+    longint                  instant_units;
+    longint                  expected_units;
+    longint                  offset_units;
+    real                     drift_ps;
+
+    for (int device = 0; device < devices; device++) begin
+      for (int frame = 0; frame < frames; frame++) begin
+        reg_read(device, REG_TS_TIME_LO, low);
+        reg_read(device, REG_TS_TIME_HI, high);
+        reg_read(device, REG_TS_INFO, info);
+        reg_write(device, REG_TS_POP, 32'h0);
+        if (info[7:6] != 2'd0)
+          note_error($sformatf("device %0d: timestamp type %0d", device, info[7:6]));
+        stamp[device].push_back(longint'({high, low}) * 64 + longint'(info[5:0]) + longint'(code_of(
+                                device, frame)));
+      end
+    end
+
+    for (int device = 0; device < devices; device++) begin
+      if (stamp[device][0] != longint'(TIME_LOAD) * 64) begin
+        note_error($sformatf(
+                   "device %0d: aligned frame start reads %0d/64, expected %0d/64",
+                   device,
+                   stamp[device][0],
+                   longint'(TIME_LOAD) * 64
+                   ));
+      end
+      for (int frame = 1; frame < frames; frame++) begin
+        offset_units = stamp[device][frame] - stamp[0][frame];
+        drift_ps       = (u_link.fs_instants[device][frame] - u_link.fs_instants[device][0]) -
+                         (u_link.fs_instants[0][frame] - u_link.fs_instants[0][0]);
+        expected_units = longint'($floor(drift_ps / CODE_PS + 0.5));
+        instant_units = offset_units;
+        $display("frame %0d device %0d: timestamp %0d/64 cycle from the master", frame, device,
+                 instant_units);
+        if (offset_units != expected_units) begin
+          note_error($sformatf(
+                     "frame %0d device %0d: timestamp %0d/64 from the master, expected %0d/64",
+                     frame,
+                     device,
+                     offset_units,
+                     expected_units
+                     ));
+        end
+        if (real'(offset_units) * CODE_PS > TARGET_PS || real'(offset_units) * CODE_PS < -TARGET_PS) begin
+          note_error($sformatf(
+                     "frame %0d device %0d: timestamp %.1f ps from the master",
+                     frame,
+                     device,
+                     real'(offset_units) * CODE_PS
+                     ));
+        end
+      end
+    end
+  endtask
+
+  function automatic int code_of(int device, int frame);
+    real offset;
+    offset = u_link.fs_instants[device][frame] -
+        u_link.edge_time(device, u_link.fs_edges[device][frame]);
+    return int'($floor(offset / CODE_PS + 0.5));
+  endfunction
+
+  // ==========================================================================
+  // Final checks
+  // ==========================================================================
+
+  task automatic check_counters();
+    logic [APB_DATA_W-1:0] value;
+    for (int device = 0; device < devices; device++) begin
+      reg_read(device, REG_CSYNC_ERR_CNT, value);
+      if (value != 0) note_error($sformatf("device %0d: CSYNC_ERR_CNT %0d", device, value));
+      reg_read(device, REG_OVERRUN_COUNT, value);
+      if (value != 0) note_error($sformatf("device %0d: OVERRUN_COUNT %0d", device, value));
+      reg_read(device, REG_LATE_COUNT, value);
+      if (value != 0) note_error($sformatf("device %0d: LATE_COUNT %0d", device, value));
+      if (u_link.fs_instants[device].size() != frames) begin
+        note_error($sformatf(
+                   "device %0d: %0d frame starts for %0d frames",
+                   device,
+                   u_link.fs_instants[device].size(),
+                   frames
+                   ));
+      end
+      if (u_link.fs_long[device] != 0) begin
+        note_error($sformatf("device %0d: frame-start strobe longer than one cycle", device));
+      end
+    end
+    if (apb_timeouts != 0) note_error("APB transfer without PREADY");
+    if (deep_idle_test) begin
+      for (int device = 1; device < devices; device++) begin
+        $display("device %0d: entered deep idle %0d times", device, idle_entries[device]);
+        if (idle_entries[device] < frames - 1) begin
+          note_error($sformatf("device %0d: no deep idle between frames", device));
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Test sequence
+  // ==========================================================================
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "chain2";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    rng = new(longint'(seed));
+
+    plan_chain();
+    for (int device = 0; device < devices; device++) begin
+      if (device < devices - 1) begin
+        $display("device %0d: phase %.1f ps, hop below %.1f ps, asymmetry %.1f ps", device,
+                 u_link.phase_ps[device], u_link.forward_ps[device], u_link.asymmetry_ps[device]);
+      end else begin
+        $display("device %0d: phase %.1f ps", device, u_link.phase_ps[device]);
+      end
+    end
+    u_link.start(devices, seed);
+    for (int device = 0; device < devices; device++) wait (rst_n[device]);
+
+    configure_chain();
+    run_rounds();
+    run_frames();
+    if (timestamps) compare_timestamps();
+    else $display("frame-start timestamps not compared (enable with +TIMESTAMPS)");
+    check_counters();
+
+    $display("METRIC chain_worst_ps=%.1f devices=%0d build=%s", worst_ps, devices, BUILD);
+    if (errors != 0) fail($sformatf("%0d errors, worst %.1f ps", errors, worst_ps));
+    $display("RESULT PASS %s seed=%0d", test_name, seed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+dv/models/fakeram7_256x32.sv
+dv/chain/fw_chain_pkg.sv
+dv/csync/tb_csync.sv

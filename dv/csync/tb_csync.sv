@@ -1,0 +1,1001 @@
+// ============================================================================
+// tb_csync.sv : cascade synchronizer unit testbench
+// ============================================================================
+
+`timescale 1ps / 1fs
+
+module tb_csync
+  import fw_pkg::*;
+  import fw_chain_pkg::*;
+#(
+  parameter int NUM_TX       = 4,
+  parameter int MAX_DEV      = 8,
+  parameter int NUM_PROFILES = 16,
+  parameter int TABLE_DEPTH  = 512,
+  parameter int TS_DEPTH     = 16
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam real    START_PS     = 10000.0;
+  localparam longint RESET_CYCLES = 16;
+  localparam longint WATCHDOG     = 60000;
+  localparam int     SLOTS        = 64;
+  localparam longint ROUND_END    = 2112;
+  localparam longint ROUND_PERIOD = 2176;
+  localparam longint HOP          = longint'(HOP_CYCLES);
+  localparam longint TX_LAT       = longint'(PHY_TX_LAT);
+  localparam longint PROBE_WIDTH  = 2;
+  localparam longint ROUND_WIDTH  = 4;
+  localparam longint FS_WIDTH     = 6;
+  localparam longint FRAME_CYCLES = 200;
+  localparam longint ECHO_ON      = 12;
+  // verilog_format: on
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic                        clk;
+  logic                        rst_n;
+  logic                        cen_round;
+  csync_cfg_t                  cfg;
+  logic                        start_req;
+  logic                        frame_busy;
+  logic                        frame_end;
+  logic                        cmd_round;
+  logic                        fs_notice;
+  logic          [   FT_W-1:0] fs_lead;
+  logic                        fs_pending;
+  logic                        fs_strobe;
+  logic          [ CODE_W-1:0] fs_code;
+  logic                        dn_level;
+  logic          [ CODE_W-1:0] dn_code;
+  logic          [THERM_W-1:0] dn_therm = '0;
+  logic          [THERM_W-1:0] up_therm = '0;
+  logic                        up_echo_en;
+  logic                        overrun;
+  logic                        done;
+  logic                        error;
+  logic                        round_active;
+  logic                        link_activity;
+  csync_status_t               status;
+
+  fw_csync #(
+    .MAX_DEV(MAX_DEV)
+  ) u_dut (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_cen_round    (cen_round),
+    .i_cfg          (cfg),
+    .i_start_req    (start_req),
+    .i_frame_busy   (frame_busy),
+    .i_flush        (1'b0),
+    .i_frame_end    (frame_end),
+    .i_cmd_round    (cmd_round),
+    .o_fs_notice    (fs_notice),
+    .o_fs_lead      (fs_lead),
+    .o_fs_pending   (fs_pending),
+    .o_fs_strobe    (fs_strobe),
+    .o_fs_code      (fs_code),
+    .o_dn_level     (dn_level),
+    .o_dn_code      (dn_code),
+    .i_dn_therm     (dn_therm),
+    .i_up_therm     (up_therm),
+    .o_up_echo_en   (up_echo_en),
+    .o_overrun      (overrun),
+    .o_done         (done),
+    .o_error        (error),
+    .o_round_active (round_active),
+    .o_link_activity(link_activity),
+    .o_status       (status)
+  );
+
+  // ==========================================================================
+  // Test state
+  // ==========================================================================
+
+  string  test_name;
+  int     seed;
+  fw_rng  rng;
+  int     errors = 0;
+  int     checks = 0;
+
+  // Chain around the device: the master above, one device below
+  bit     is_master;
+  real    master_phase_ps;
+  real    up_delay_ps;
+  int     up_delay_est;
+  real    dn_delay_ps;
+  real    dn_asymmetry_ps;
+  fw_hop  up_hop;
+  fw_hop  dn_hop;
+  bit     gate_clock;
+  bit     echo_enable = 1'b0;
+
+  longint cycle = -1;
+  longint report_cycle = 0;
+
+  function automatic real edge_time(longint index);
+    return START_PS + real'(index) * CYCLE_PS;
+  endfunction
+
+  task automatic fail(string reason);
+    $display("RESULT FAIL %s seed=%0d %s", test_name, seed, reason);
+    $error("%s", reason);
+    $finish;
+  endtask
+
+  function automatic void note_error(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", report_cycle, message);
+  endfunction
+
+  // ==========================================================================
+  // Clock, reset and watchdog
+  // ==========================================================================
+
+  // Edges are placed on absolute times, so the period never drifts
+  initial begin
+    clk = 1'b0;
+    forever begin
+      /* verilator lint_off ZERODLY */
+      #(edge_time(cycle + 1) - $realtime);
+      /* verilator lint_on ZERODLY */
+      cycle = cycle + 1;
+      clk   = 1'b1;
+      #(CYCLE_PS / 2.0);
+      clk = 1'b0;
+    end
+  end
+
+  // Released at a falling edge, so it is first seen by edge RESET_CYCLES
+  initial begin
+    rst_n = 1'b0;
+    repeat (int'(RESET_CYCLES)) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG) fail($sformatf("watchdog after %0d cycles", WATCHDOG));
+  end
+
+  // ==========================================================================
+  // Upstream launches of the virtual master
+  // ==========================================================================
+
+  // The master grid numbers instants like the local cycles, so grid instant g
+  // is the master edge PHI after local edge g
+  function automatic real grid_time(real q_units);
+    return START_PS + master_phase_ps + q_units * CODE_PS;
+  endfunction
+
+  function automatic void up_pulse(longint grid, int sweep, int rho, longint width);
+    longint q;
+    q = fw_chain_launch_q(grid, 0, up_delay_est, sweep, rho);
+    up_hop.down.drive(grid_time(real'(q)), 1'b1);
+    up_hop.down.drive(grid_time(real'(q)) + width * CYCLE_PS, 1'b0);
+  endfunction
+
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_LOST,
+    FAULT_DUPLICATE,
+    FAULT_MALFORMED
+  } fault_e;
+
+  // A ROUND arriving at grid instant g and the 64 probes of its round
+  function automatic void up_round(longint grid, fault_e fault, int fault_slot);
+    up_pulse(grid, 0, 8, ROUND_WIDTH);
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (slot == fault_slot && fault == FAULT_LOST) continue;
+      up_pulse(grid + 32 * (longint'(slot) + 1), slot % 8, 2 * (slot / 8) + 1,
+               (slot == fault_slot && fault == FAULT_MALFORMED) ? 64'd3 : PROBE_WIDTH);
+      if (slot == fault_slot && fault == FAULT_DUPLICATE) begin
+        up_pulse(grid + 32 * (longint'(slot) + 1) + 6, 0, 8, PROBE_WIDTH);
+      end
+    end
+  endfunction
+
+  function automatic void up_fs(longint grid);
+    up_pulse(grid, 0, 8, FS_WIDTH);
+  endfunction
+
+  // ==========================================================================
+  // Sampler vectors and the reference receiver
+  // ==========================================================================
+
+  // Reference state
+  int     ref_phi = 0;
+  int     ref_delay = 0;
+  bit     ref_phi_valid = 1'b0;
+  bit     ref_delay_valid = 1'b0;
+  bit     ref_err_up = 1'b0;
+  bit     ref_err_dn = 1'b0;
+  bit     ref_in_round = 1'b0;
+  longint ref_round_grid;
+  longint ref_round_end;
+  longint ref_active_until = -1;
+  int     ref_rounds_left = 0;
+  longint ref_frame_end = -1;
+  longint ref_pending_from = -1;
+  longint ref_strobe_cycle = -1;
+  int     ref_strobe_code = 0;
+  int     ref_code_held = 0;
+
+  // Expected events, indexed by cycle
+  int     expect_error             [longint];
+  int     expect_done              [longint];
+  int     expect_activity          [longint];
+  int     expect_notice            [longint];
+  longint expect_lead              [longint];
+  int     expect_overrun           [longint];
+  longint expect_echo_on = -1;
+  longint expect_echo_off = -1;
+  longint echo_off_cycle = -1;
+  longint echo_on_cycle = -1;
+  longint master_next_round = -1;
+  longint round_request_cycle = -1;
+  longint frame_request_cycle = -1;
+  bit     round_held = 1'b0;
+
+  // Expected launches on the down wire, in order
+  typedef struct {
+    longint rise_cycle;
+    int     code;
+    longint width;
+    int     slot;
+  } launch_t;
+
+  launch_t expect_launches    [$];
+
+  int      rounds_done = 0;
+  int      rounds_aborted = 0;
+  int      rounds_errored = 0;
+  int      frames_started = 0;
+
+  function automatic void expect_launch(longint grid, int sweep, int rho, longint width, int slot);
+    launch_t launch;
+    longint  q;
+    if (cfg.last || cfg.role == ROLE_SINGLE) return;
+    q                 = fw_chain_launch_q(grid, ref_phi, ref_delay, sweep, rho);
+    launch.rise_cycle = (q >>> 6) - TX_LAT;
+    launch.code       = int'(q & 63);
+    launch.width      = width;
+    launch.slot       = slot;
+    expect_launches.push_back(launch);
+    if (slot >= 0) fw_chain_dn_launch(slot, q);
+  endfunction
+
+  function automatic string launch_name(launch_t launch);
+    if (launch.slot >= 0) return $sformatf("probe %0d", launch.slot);
+    return (launch.width == FS_WIDTH) ? "FS" : "ROUND";
+  endfunction
+
+  // Round start at grid instant g, from the ROUND decode or the master command
+  function automatic void begin_round(longint grid, longint round_rise, bit upstream_side);
+    ref_in_round   = 1'b1;
+    ref_round_grid = grid;
+    ref_round_end  = grid + ROUND_END;
+    echo_off_cycle = ref_round_end + HOP;
+    if (upstream_side) fw_chain_up_begin(round_rise);
+    fw_chain_dn_begin();
+    expect_launch(grid + 32, 0, 8, ROUND_WIDTH, -1);
+    if (!cfg.last) echo_on_cycle = expect_launches[$].rise_cycle + ROUND_WIDTH + ECHO_ON;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      expect_launch(grid + 32 * (longint'(slot) + 2), slot % 8, 2 * (slot / 8) + 1, PROBE_WIDTH,
+                    slot);
+    end
+  endfunction
+
+  // Launches that would rise after the abort cycle never come
+  function automatic void abort_round(longint abort_cycle);
+    if (!ref_in_round) begin
+      ref_rounds_left  = 0;
+      ref_active_until = abort_cycle;
+      rounds_aborted++;
+      return;
+    end
+    ref_in_round    = 1'b0;
+    ref_rounds_left = 0;
+    expect_echo_off  = abort_cycle;
+    echo_off_cycle   = abort_cycle;
+    ref_active_until = abort_cycle;
+    rounds_aborted++;
+    while (expect_launches.size() > 0 && expect_launches[$].rise_cycle > abort_cycle &&
+           expect_launches[$].width != FS_WIDTH) begin
+      void'(expect_launches.pop_back());
+    end
+  endfunction
+
+  function automatic void end_round();
+    int phi;
+    int delay;
+    bit up_error;
+    bit dn_error;
+    up_error = 1'b0;
+    dn_error = 1'b0;
+    if (!is_master) begin
+      up_error = fw_chain_up_end(phi) != 0;
+      if (!up_error) begin
+        ref_phi       = phi;
+        ref_phi_valid = 1'b1;
+      end
+    end
+    if (!cfg.last) begin
+      dn_error = fw_chain_dn_end(delay) != 0;
+      if (!dn_error) begin
+        ref_delay       = delay;
+        ref_delay_valid = 1'b1;
+      end
+    end
+    ref_err_up       = up_error;
+    ref_err_dn       = dn_error;
+    ref_active_until = cycle;
+    $display("round end at cycle %0d: ERR_UP %0d ERR_DN %0d, PHI %0d D %0d", cycle, up_error,
+             dn_error, ref_phi, ref_delay);
+    ref_in_round = 1'b0;
+    expect_done[cycle] = 1;
+    if (up_error || dn_error) begin
+      expect_error[cycle] = 1;
+      rounds_errored++;
+    end
+    rounds_done++;
+  endfunction
+
+  // Frame start from an FS reading (slave) or a request (master)
+  function automatic void frame_start(longint grid, longint notice_cycle);
+    int     rounded;
+    longint strobe;
+    rounded = (ref_phi + 4) / 8;
+    strobe  = grid + longint'(cfg.fs_latency) - HOP * longint'(cfg.position) + longint'(rounded) / 64;
+    ref_strobe_cycle = strobe;
+    ref_strobe_code = rounded % 64;
+    ref_frame_end = strobe + FRAME_CYCLES;
+    ref_pending_from = notice_cycle;
+    expect_notice[notice_cycle] = 1;
+    expect_lead[notice_cycle] = strobe - notice_cycle;
+    expect_launch(grid + 32, 0, 8, FS_WIDTH, -1);
+    frames_started++;
+  endfunction
+
+  function automatic bit frame_pending_or_running(longint at_cycle);
+    return ref_pending_from >= 0 && at_cycle <= ref_frame_end;
+  endfunction
+
+  // Upstream vector of cycle c, as the receiver of 9.3 decodes it
+  function automatic void reference_upstream(longint at_cycle, logic [THERM_W-1:0] vector);
+    int     result;
+    longint rise;
+    longint fall;
+    int     symbol;
+    longint grid;
+    if (is_master) return;
+    result = fw_chain_rx_vector(0, at_cycle, int'(vector));
+    if (result == RX_RISE) expect_activity[at_cycle+2] = 1;
+    if (result != RX_PULSE) return;
+    rise   = fw_chain_rx_rise(0);
+    fall   = fw_chain_rx_fall(0);
+    symbol = fw_chain_symbol(fall - rise);
+
+    if (symbol == SYM_FS) begin
+      if (frame_pending_or_running(at_cycle + 3)) begin
+        expect_overrun[at_cycle+5] = 1;
+        expect_error[at_cycle+5]   = 1;
+      end else begin
+        if (ref_in_round) abort_round(at_cycle + 3);
+        grid = fw_chain_snap(rise, ref_phi);
+        frame_start(grid, at_cycle + 5);
+      end
+    end else if (ref_in_round) begin
+      fw_chain_up_pulse(rise, fall);
+    end else if (symbol == SYM_ROUND) begin
+      if (frame_pending_or_running(at_cycle + 3)) begin
+        expect_error[at_cycle+5] = 1;
+      end else begin
+        grid = fw_chain_snap(rise, ref_phi);
+        expect_echo_on = at_cycle + 4;
+        begin_round(grid, rise, 1'b1);
+        expect_echo_off = ref_round_end;
+      end
+    end else if (symbol == SYM_ERROR) begin
+      expect_error[at_cycle+5] = 1;
+    end
+  endfunction
+
+  function automatic void reference_echo(longint at_cycle, logic [THERM_W-1:0] vector);
+    int result;
+    result = fw_chain_rx_vector(1, at_cycle, int'(vector));
+    if (result == RX_PULSE && ref_in_round) begin
+      fw_chain_dn_pulse(fw_chain_rx_rise(1), fw_chain_rx_fall(1));
+    end
+  endfunction
+
+  // One process keeps the order: check the cycle that ended, then present
+  // the vectors of the new cycle and advance the reference
+  always @(posedge clk) begin
+    logic [THERM_W-1:0] up_vector;
+    logic [THERM_W-1:0] dn_vector;
+    check_outputs(cycle - 1);
+
+    // The device below enables its loopback once the ROUND has passed and
+    // keeps it until its own round ends, 32 cycles after this one
+    if (cycle == echo_off_cycle) echo_enable <= 1'b0;
+    if (cycle == echo_on_cycle) echo_enable <= 1'b1;
+    if (!ref_in_round && expect_launches.size() > 0 && expect_launches[0].width == FS_WIDTH &&
+        cycle >= expect_launches[0].rise_cycle - 1) begin
+      echo_enable <= 1'b0;
+    end
+
+    // A round request waits until no frame is pending or running and no
+    // round runs, then the master starts its rounds back to back
+    if (is_master && cfg.role != ROLE_SINGLE && round_request_cycle == cycle) round_held = 1'b1;
+    if (is_master && cfg.role != ROLE_SINGLE && cfg.auto_round && ref_pending_from >= 0 &&
+        cycle == ref_frame_end) begin
+      round_held = 1'b1;
+    end
+    if (is_master && round_held && !frame_pending_or_running(
+            cycle
+        ) && !ref_in_round && ref_rounds_left == 0 && frame_request_cycle != cycle) begin
+      round_held        = 1'b0;
+      ref_rounds_left   = int'(cfg.rounds);
+      master_next_round = cycle;
+    end
+    if (is_master && ref_rounds_left > 0 && !ref_in_round && cycle == master_next_round) begin
+      begin_round(cycle + 32, 0, 1'b0);
+      ref_rounds_left--;
+      master_next_round = cycle + ROUND_PERIOD;
+    end
+
+    up_vector = up_hop.down.sample(edge_time(cycle));
+    dn_hop.loop_advance(edge_time(cycle) - 10.0);
+    dn_vector = dn_hop.echo.sample(edge_time(cycle));
+    up_therm <= up_vector;
+    dn_therm <= dn_vector;
+    if (cycle == RESET_CYCLES) begin
+      fw_chain_rx_reset(0);
+      fw_chain_rx_reset(1);
+    end
+    if (cycle >= RESET_CYCLES) begin
+      reference_upstream(cycle, up_vector);
+      reference_echo(cycle, dn_vector);
+      if (ref_in_round && cycle == ref_round_end) end_round();
+    end
+    if (cycle % 1024 == 0) begin
+      up_hop.prune(edge_time(cycle) - HISTORY_PS);
+      dn_hop.prune(edge_time(cycle) - HISTORY_PS);
+    end
+  end
+
+  // ==========================================================================
+  // Downstream device: loopback enable and launch capture
+  // ==========================================================================
+
+  longint launch_rise = -1;
+  int     launch_code = 0;
+  bit     level_last = 1'b0;
+
+  // Outputs of cycle c are read once the flops of edge c settled
+  always @(posedge clk) begin
+    longint  at_cycle;
+    launch_t expected;
+    at_cycle = cycle;
+    #1;
+    report_cycle = at_cycle;
+    dn_hop.launch(edge_time(at_cycle), dn_level, int'(dn_code));
+    dn_hop.set_enable(edge_time(at_cycle), echo_enable);
+
+    if (rst_n && dn_level && !level_last) begin
+      launch_rise = at_cycle;
+      launch_code = int'(dn_code);
+      if (cfg.last) note_error("LAST device drives the down wire");
+    end
+    if (rst_n && dn_level && level_last && int'(dn_code) != launch_code) begin
+      note_error("launch code changed during a pulse");
+    end
+    if (rst_n && !dn_level && level_last) begin
+      if (expect_launches.size() == 0) begin
+        note_error($sformatf(
+                   "unexpected launch at cycle %0d code %0d width %0d",
+                   launch_rise,
+                   launch_code,
+                   at_cycle - launch_rise
+                   ));
+      end else begin
+        expected = expect_launches.pop_front();
+        checks++;
+        if (expected.rise_cycle != launch_rise || expected.code != launch_code ||
+            expected.width != at_cycle - launch_rise) begin
+          note_error($sformatf(
+                     {
+                       "launch %s: rise %0d code %0d width %0d, expected rise %0d ",
+                       "code %0d width %0d"
+                     },
+                     launch_name(
+                         expected
+                     ),
+                     launch_rise,
+                     launch_code,
+                     at_cycle - launch_rise,
+                     expected.rise_cycle,
+                     expected.code,
+                     expected.width
+                     ));
+        end
+      end
+    end
+    level_last = dn_level;
+  end
+
+  // ==========================================================================
+  // Output checks
+  // ==========================================================================
+
+  longint last_strobe = -1;
+  int     strobes = 0;
+
+  // Outputs of the cycle that just ended, against the reference state
+  task automatic check_outputs(longint at_cycle);
+    report_cycle = at_cycle;
+    if (rst_n && at_cycle > RESET_CYCLES) begin
+      checks++;
+
+      // Event pulses
+      if (error != expect_error.exists(at_cycle)) begin
+        note_error($sformatf("o_error %0d, expected %0d", error, expect_error.exists(at_cycle)));
+      end
+      if (done != expect_done.exists(at_cycle)) begin
+        note_error($sformatf("o_done %0d, expected %0d", done, expect_done.exists(at_cycle)));
+      end
+      if (overrun != expect_overrun.exists(at_cycle)) begin
+        note_error($sformatf("o_overrun %0d, expected %0d", overrun, expect_overrun.exists(at_cycle)
+                   ));
+      end
+      if (link_activity != expect_activity.exists(at_cycle)) begin
+        note_error(
+            $sformatf(
+            "o_link_activity %0d, expected %0d", link_activity, expect_activity.exists(at_cycle)));
+      end
+
+      // Frame-start notice and strobe
+      if (fs_notice != expect_notice.exists(at_cycle)) begin
+        note_error($sformatf(
+                   "o_fs_notice %0d, expected %0d", fs_notice, expect_notice.exists(at_cycle)));
+      end else if (fs_notice && fs_lead != FT_W'(expect_lead[at_cycle])) begin
+        note_error($sformatf("o_fs_lead %0d, expected %0d", fs_lead, expect_lead[at_cycle]));
+      end
+      if (fs_notice && !fs_pending) note_error("o_fs_pending low with the notice");
+      if (fs_strobe != (at_cycle == ref_strobe_cycle)) begin
+        note_error($sformatf("o_fs_strobe %0d, expected at cycle %0d", fs_strobe, ref_strobe_cycle
+                   ));
+      end
+      if (fs_strobe) begin
+        strobes++;
+        if (int'(fs_code) != ref_strobe_code) begin
+          note_error($sformatf("o_fs_code %0d, expected %0d", fs_code, ref_strobe_code));
+        end
+        ref_code_held = ref_strobe_code;
+      end
+      if (ref_strobe_cycle >= 0 && at_cycle > ref_strobe_cycle && int'(fs_code) != ref_code_held) begin
+        note_error("o_fs_code changed after the strobe");
+      end
+      if (fs_pending && !(ref_pending_from >= 0 && at_cycle >= ref_pending_from &&
+                          at_cycle <= ref_strobe_cycle)) begin
+        note_error("o_fs_pending outside a pending frame");
+      end
+
+      // Round window
+      if (!is_master && expect_echo_on >= 0) begin
+        if (at_cycle >= expect_echo_on && at_cycle < expect_echo_off && !up_echo_en &&
+            ref_in_round) begin
+          note_error("o_up_echo_en low in the round");
+        end
+        if ((at_cycle < expect_echo_on || at_cycle > expect_echo_off) && up_echo_en) begin
+          note_error("o_up_echo_en high outside the round");
+        end
+        if (at_cycle == expect_echo_on - 1 && up_echo_en) note_error("o_up_echo_en early");
+      end
+      if (ref_in_round && at_cycle >= ref_round_grid - 31 && !round_active &&
+          (is_master || at_cycle >= expect_echo_on)) begin
+        note_error("o_round_active low in the round");
+      end
+      if (!ref_in_round && ref_rounds_left == 0 && round_active && at_cycle > ref_active_until &&
+          ref_active_until >= 0) begin
+        note_error("o_round_active high after the rounds ended");
+      end
+
+      // Status: estimates change only at the round end
+      if (status.phi_valid != ((cfg.role == ROLE_MASTER) || ref_phi_valid) ||
+          status.delay_valid != ref_delay_valid ||
+          status.phi != PHI_W'(ref_phi) ||
+          (!cfg.last && status.delay != DELAY_W'(ref_delay))) begin
+        note_error($sformatf(
+                   "status PHI %0d/%0d D %0d/%0d, expected PHI %0d/%0d D %0d/%0d",
+                   status.phi,
+                   status.phi_valid,
+                   status.delay,
+                   status.delay_valid,
+                   ref_phi,
+                   (cfg.role == ROLE_MASTER) || ref_phi_valid,
+                   ref_delay,
+                   ref_delay_valid
+                   ));
+      end
+      if (status.err_up != ref_err_up || status.err_dn != ref_err_dn) begin
+        note_error($sformatf(
+                   "status ERR_UP %0d ERR_DN %0d, expected %0d %0d",
+                   status.err_up,
+                   status.err_dn,
+                   ref_err_up,
+                   ref_err_dn
+                   ));
+      end
+    end
+  endtask
+
+  // Frame emulation: busy from the cycle after the notice through FE
+  always @(posedge clk) begin
+    frame_busy <= rst_n && ref_pending_from >= 0 && cycle > ref_pending_from &&
+                  cycle <= ref_frame_end;
+    frame_end <= rst_n && cycle == ref_frame_end;
+  end
+
+  // Round clock enable: open during reset, otherwise from 16 cycles after
+  // o_round_active rises until it falls when the test gates it
+  localparam longint CEN_DELAY = 16;
+
+  longint active_since = -1;
+
+  always @(posedge clk) begin
+    if (!round_active) active_since = -1;
+    else if (active_since < 0) active_since = cycle;
+    cen_round <= !gate_clock || !rst_n || (active_since >= 0 && cycle >= active_since + CEN_DELAY);
+  end
+
+  // ==========================================================================
+  // Master commands
+  // ==========================================================================
+
+  // Requests are announced at the falling edge before their cycle, so the
+  // reference sees them in the cycle the device does
+  task automatic request_frame();
+    longint request;
+    @(negedge clk);
+    request             = cycle + 1;
+    frame_request_cycle = request;
+    @(posedge clk);
+    start_req <= 1'b1;
+    if (frame_pending_or_running(request)) begin
+      expect_overrun[request+1] = 1;
+    end else begin
+      if (ref_in_round || ref_rounds_left > 0) abort_round(request);
+      round_held = 1'b0;
+      frame_start(request + 32, request + 1);
+      ref_strobe_code = 0;
+    end
+    @(posedge clk);
+    start_req <= 1'b0;
+  endtask
+
+  task automatic request_rounds();
+    @(negedge clk);
+    round_request_cycle = cycle + 1;
+    @(posedge clk);
+    cmd_round <= 1'b1;
+    @(posedge clk);
+    cmd_round <= 1'b0;
+  endtask
+
+  task automatic wait_rounds();
+    while (round_held || ref_rounds_left > 0 || ref_in_round) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // The role and the chain are chosen before reset ends, as the register
+  // file would hold them
+  task automatic wait_reset();
+    wait (rst_n);
+    wait_cycles(8);
+  endtask
+
+  task automatic slave_rounds(int count, fault_e fault, int fault_slot);
+    longint grid;
+    grid = cycle + 40;
+    for (int round = 0; round < count; round++) begin
+      up_round(grid, (round == count - 1) ? fault : FAULT_NONE, fault_slot);
+      while (cycle < grid + ROUND_END + 40) @(posedge clk);
+      grid += ROUND_PERIOD;
+    end
+  endtask
+
+  task automatic slave_frame();
+    longint grid;
+    grid = cycle + 40;
+    up_fs(grid);
+    while (cycle < grid + longint'(cfg.fs_latency) + FRAME_CYCLES + 40) @(posedge clk);
+  endtask
+
+  task automatic setup(bit master, real phi_units);
+    is_master       = master;
+    master_phase_ps = phi_units * CYCLE_PS / 512.0;
+    up_delay_ps     = rng.uniform_range(500.0, 6000.0);
+    up_delay_est    = int'(up_delay_ps * 1024.0 / CYCLE_PS);
+    dn_delay_ps     = rng.uniform_range(500.0, 6000.0);
+    dn_asymmetry_ps = rng.uniform_range(-50.0, 50.0);
+    cfg             = '0;
+    cfg.role        = master ? ROLE_MASTER : ROLE_SLAVE;
+    cfg.position    = master ? 3'd0 : 3'd1;
+    cfg.last        = 1'b0;
+    cfg.rounds      = 4'd1;
+    cfg.fs_latency  = 16'd160;
+  endtask
+
+  task automatic build_hops(real jitter_ps);
+    up_hop = new(up_delay_ps, 0.0, jitter_ps, longint'(seed) * 64'd7919 + 1);
+    dn_hop = new(dn_delay_ps, dn_asymmetry_ps, jitter_ps, longint'(seed) * 64'd7919 + 2);
+    $display("PHI %.2f/512, upstream hop %.1f ps, downstream hop %.1f ps %.1f ps",
+             master_phase_ps * 512.0 / CYCLE_PS, up_delay_ps, dn_delay_ps, dn_asymmetry_ps);
+  endtask
+
+  function automatic int wrap_units(int amount);
+    if (amount > 256) return amount - 512;
+    if (amount < -256) return amount + 512;
+    return amount;
+  endfunction
+
+  // 508 to 511 round up into the next cycle, 0 to 3 stay in the cycle
+  function automatic bit in_edge_band(int phi, int target);
+    return (target >= 256) ? (phi >= 508 && phi <= 511) : (phi >= 0 && phi <= 3);
+  endfunction
+
+  task automatic run_test();
+    real phi_units;
+    case (test_name)
+
+      // Exact sequences without jitter, then with jitter
+      "csync_exact", "csync_estimate": begin
+        setup(1'b0, rng.uniform_range(16.0, 496.0));
+        build_hops(test_name == "csync_exact" ? 0.0 : JITTER_PS);
+        wait_reset();
+        slave_rounds(3, FAULT_NONE, 0);
+        slave_frame();
+      end
+
+      // Readings on both sides of a clock edge, upstream and echo
+      "csync_wrap": begin
+        setup(1'b0, rng.uniform_range(-2.0, 2.0));
+        if (master_phase_ps < 0.0) master_phase_ps += CYCLE_PS;
+        dn_delay_ps = (rng.range(1, 6) * CYCLE_PS - PHY_LOOP_PS +
+                       rng.uniform_range(-BIN_PS, BIN_PS)) / 2.0;
+        if (dn_delay_ps < 500.0) dn_delay_ps += CYCLE_PS / 2.0;
+        dn_asymmetry_ps = 0.0;
+        build_hops(JITTER_PS);
+        wait_reset();
+        slave_rounds(2, FAULT_NONE, 0);
+        slave_frame();
+      end
+
+      // Round faults keep the previous estimate
+      "csync_lost_probe": begin
+        setup(1'b0, rng.uniform_range(0.0, 512.0));
+        build_hops(JITTER_PS);
+        wait_reset();
+        slave_rounds(2, FAULT_LOST, rng.range(0, SLOTS - 1));
+        slave_frame();
+      end
+      "csync_dup_probe": begin
+        setup(1'b0, rng.uniform_range(0.0, 512.0));
+        build_hops(JITTER_PS);
+        wait_reset();
+        slave_rounds(2, FAULT_DUPLICATE, rng.range(0, SLOTS - 1));
+        slave_frame();
+      end
+      "csync_malformed": begin
+        setup(1'b0, rng.uniform_range(0.0, 512.0));
+        build_hops(JITTER_PS);
+        wait_reset();
+        slave_rounds(2, FAULT_MALFORMED, rng.range(0, SLOTS - 1));
+        up_pulse(cycle + 40, 0, 8, 3);
+        wait_cycles(100);
+        slave_frame();
+      end
+
+      // FS in the middle of a round aborts it
+      "csync_fs_round": begin
+        longint grid;
+        setup(1'b0, rng.uniform_range(0.0, 512.0));
+        build_hops(JITTER_PS);
+        wait_reset();
+        slave_rounds(1, FAULT_NONE, 0);
+        grid = cycle + 40;
+        up_round(grid, FAULT_NONE, 0);
+        up_fs(grid + 32 * rng.range(4, 60) + 16);
+        while (cycle < grid + ROUND_END + longint'(cfg.fs_latency) + FRAME_CYCLES) @(posedge clk);
+        if (rounds_aborted != 1) note_error("round was not aborted by the FS");
+        slave_frame();
+      end
+
+      // PHI just below a whole cycle rounds into the next cycle. The virtual
+      // master is moved until the estimate lands in the band, because the
+      // estimate can sit a few units off the true phase.
+      "csync_phi_edge": begin
+        int target;
+        target = (seed % 2 == 0) ? 510 : 1;
+        setup(1'b0, real'(target) + 0.5);
+        build_hops(JITTER_PS);
+        wait_reset();
+        for (int attempt = 0; attempt < 6; attempt++) begin
+          slave_rounds(1, FAULT_NONE, 0);
+          if (in_edge_band(ref_phi, target)) break;
+          master_phase_ps += real'(wrap_units(target - ref_phi)) * CYCLE_PS / 512.0;
+          if (master_phase_ps < 0.0) master_phase_ps += CYCLE_PS;
+          if (master_phase_ps >= CYCLE_PS) master_phase_ps -= CYCLE_PS;
+        end
+        if (!in_edge_band(ref_phi, target)) begin
+          note_error($sformatf("PHI %0d missed the band around %0d", ref_phi, target));
+        end
+        slave_frame();
+        slave_frame();
+      end
+
+      // Round clock gated outside rounds
+      "csync_gated": begin
+        setup(1'b0, rng.uniform_range(0.0, 512.0));
+        gate_clock = 1'b1;
+        build_hops(JITTER_PS);
+        wait_reset();
+        slave_rounds(2, FAULT_NONE, 0);
+        slave_frame();
+      end
+
+      // Master: requests, overrun, rounds and FS launches
+      "csync_master": begin
+        setup(1'b1, 0.0);
+        cfg.rounds = 4'd2;
+        build_hops(JITTER_PS);
+        wait_reset();
+        wait_cycles(20);
+        request_rounds();
+        wait_rounds();
+        wait_cycles(40);
+        request_frame();
+        wait_cycles(10);
+        request_frame();
+        while (cycle <= ref_frame_end + 4) @(posedge clk);
+        request_frame();
+        while (cycle <= ref_frame_end + 4) @(posedge clk);
+        if (rounds_done != 2) note_error($sformatf("%0d rounds done, expected 2", rounds_done));
+      end
+
+      // A single device starts frames, ignores rounds and the upstream wire
+      "csync_single": begin
+        setup(1'b1, 0.0);
+        cfg.role = ROLE_SINGLE;
+        build_hops(JITTER_PS);
+        wait_reset();
+        wait_cycles(20);
+        request_rounds();
+        up_round(cycle + 40, FAULT_NONE, 0);
+        wait_cycles(300);
+        request_frame();
+        while (cycle <= ref_frame_end + 4) @(posedge clk);
+        if (rounds_done != 0) note_error("a single device ran a round");
+      end
+
+      // LAST devices launch nothing but keep the round timing
+      "csync_last": begin
+        setup(1'b0, rng.uniform_range(0.0, 512.0));
+        cfg.last = 1'b1;
+        build_hops(JITTER_PS);
+        wait_reset();
+        slave_rounds(2, FAULT_NONE, 0);
+        slave_frame();
+      end
+      "csync_master_last": begin
+        setup(1'b1, 0.0);
+        cfg.last   = 1'b1;
+        cfg.rounds = 4'd2;
+        build_hops(JITTER_PS);
+        wait_reset();
+        wait_cycles(20);
+        request_rounds();
+        wait_rounds();
+        wait_cycles(40);
+        request_frame();
+        while (cycle <= ref_frame_end + 4) @(posedge clk);
+        if (rounds_done != 2) note_error($sformatf("%0d rounds done, expected 2", rounds_done));
+      end
+
+      // Rounds after every frame end
+      "csync_auto_round": begin
+        setup(1'b1, 0.0);
+        cfg.auto_round = 1'b1;
+        cfg.rounds     = 4'd1;
+        build_hops(JITTER_PS);
+        wait_reset();
+        wait_cycles(20);
+        for (int frame = 0; frame < 2; frame++) begin
+          request_frame();
+          while (cycle <= ref_frame_end + 4) @(posedge clk);
+          wait_rounds();
+          wait_cycles(40);
+        end
+        if (rounds_done != 2) note_error($sformatf("%0d rounds done, expected 2", rounds_done));
+      end
+
+      // Master: rounds held by a frame, and a held request dropped by an FS
+      "csync_master_hold": begin
+        setup(1'b1, 0.0);
+        cfg.rounds = 4'd2;
+        build_hops(JITTER_PS);
+        wait_reset();
+        wait_cycles(20);
+        request_frame();
+        wait_cycles(10);
+        request_rounds();
+        wait_rounds();
+        if (rounds_done != 2) note_error("rounds held by a frame did not run");
+        wait_cycles(40);
+        request_rounds();
+        wait_cycles(rng.range(100, 2000));
+        request_rounds();
+        wait_cycles(rng.range(100, 1000));
+        request_frame();
+        while (cycle <= ref_frame_end + ROUND_PERIOD) @(posedge clk);
+        if (rounds_aborted != 1) note_error("the frame request did not abort the round");
+      end
+
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Test sequence
+  // ==========================================================================
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "csync_estimate";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    rng        = new(longint'(seed));
+    gate_clock = 1'b0;
+    start_req  = 1'b0;
+    cmd_round  = 1'b0;
+    frame_busy = 1'b0;
+    frame_end  = 1'b0;
+    cen_round  = 1'b1;
+    run_test();
+    wait_cycles(64);
+
+    if (expect_launches.size() != 0) begin
+      note_error($sformatf(
+                 "%0d launches missing, next %s at cycle %0d",
+                 expect_launches.size(),
+                 launch_name(
+                     expect_launches[0]
+                 ),
+                 expect_launches[0].rise_cycle
+                 ));
+    end
+    if (strobes != frames_started) begin
+      note_error($sformatf("%0d strobes for %0d frames", strobes, frames_started));
+    end
+    $display("%0d checks, rounds %0d (%0d with errors, %0d aborted), frames %0d, PHI %0d D %0d",
+             checks, rounds_done, rounds_errored, rounds_aborted, frames_started, ref_phi,
+             ref_delay);
+    if (errors != 0) fail($sformatf("%0d errors", errors));
+    $display("RESULT PASS %s seed=%0d", test_name, seed);
+    $finish;
+  end
+
+endmodule
