@@ -862,7 +862,9 @@ with ``o_dn_code`` = x in cycle c, reaches the pin at t(c) + PHY_TX_LAT x T +
 x x T/64, that is at local time 512(c + 2) + 8x. Bit j of a sampler vector
 presented in cycle c is the wire level at t(c) - PHY_RX_LAT x T + j x T/8
 (local time 512(c - 2) + 64j), for j = 0 to 7. The loopback is modelled
-outside the block and adds PHY_LOOP to the echo path.
+outside the block and adds PHY_LOOP to the echo path. It is closed from the
+clock edge that starts the first cycle with ``o_up_echo_en`` high until the
+edge that ends the last such cycle.
 
 Every launch on the down wire is aimed at a master-grid instant at the
 downstream device (9.5). A launch of device k for the master-grid instant g
@@ -963,6 +965,10 @@ through cycle g_R + 2112, or until the round is aborted. A master with LAST
 set launches nothing but still runs the round timing and raises CSYNC_DONE
 at every round end. ROUND_ACTIVE is high on the master from s + 1 until the end of
 its last round, and on a slave from cycle v + 4 until its round end.
+``o_done``, and ``o_error`` for a failed round, pulse in cycle g_R + 2112.
+ROUND_ACTIVE and ``o_up_echo_en`` are low from the cycle after the round end,
+or after the abort cycle (v + 3 of the FS on a slave, r on the master). On the
+master a dropped request of cycle r pulses the overrun in cycle r + 1.
 
 A frame-start request accepted on the master, or an FS decoded on a slave,
 aborts the round at once. Every device drops its partial sums, its error

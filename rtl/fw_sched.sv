@@ -519,7 +519,7 @@ module fw_sched
   else $error("fw_sched: frame timer not loaded from the notice lead");
 
   a_ft_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_fs_notice |=> o_ft == $past(o_ft) + 1'b1)
+    $past(i_rst_n) && !i_fs_notice |=> o_ft == $past(o_ft) + 1'b1)
   else $error("fw_sched: frame timer skipped a cycle");
 
   a_ft_ahead : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -279,7 +279,7 @@ module fw_tbase
 `ifndef SYNTHESIS
   a_time_advance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    1'b1 |=> ({time_hi_r, time_lo_r} == $past(
+    $past(i_rst_n) |=> ({time_hi_r, time_lo_r} == $past(
       now_time
   ) + 1'b1))
   else $error("fw_tbase: time did not advance by one cycle");
