@@ -31,6 +31,8 @@ module fw_cfg_check
   localparam logic [PRF_W-1:0] LAST_PROFILE = PRF_W'(NUM_PROFILES - 1);
   localparam int LIMIT_W = TICKS_W + 2;
   localparam int PRODUCT_W = CYC16_W + ADC_DIV_W;
+  localparam int HALF_W = CYC16_W / 2;
+  localparam int PART_W = HALF_W + ADC_DIV_W;
   localparam int ADC_END_W = PRODUCT_W + 1;
   localparam int SF_END_W = 17;
   localparam int NEED_W = 17;
@@ -112,7 +114,8 @@ module fw_cfg_check
   logic                 s2_fail_steps_r;
   logic                 s2_fail_tx_r;
   logic                 s2_fail_rx_r;
-  logic [PRODUCT_W-1:0] s2_product_r;
+  logic [   PART_W-1:0] s2_part_lo_r;
+  logic [   PART_W-1:0] s2_part_hi_r;
   logic [  CYC16_W-1:0] s2_adc_start_r;
   logic [  LIMIT_W-1:0] s2_limit_r;
 
@@ -132,7 +135,10 @@ module fw_cfg_check
       s2_fail_steps_r <= (s1_steps_r < TICKS_W'(MIN_STEPS));
       s2_fail_tx_r    <= ({s1_idle_r, 2'b00} <= LIMIT_W'(tx_span_r));
       s2_fail_rx_r    <= ({s1_idle_r, 2'b00} <= LIMIT_W'(rx_span_r));
-      s2_product_r    <= s1_adc_count_r * s1_adc_div_r;
+      // The 16x8 product does not fit one cycle, so it is formed as two 8x8
+      // halves that stage 3 adds to the window start.
+      s2_part_lo_r    <= s1_adc_count_r[HALF_W-1:0] * s1_adc_div_r;
+      s2_part_hi_r    <= s1_adc_count_r[CYC16_W-1:HALF_W] * s1_adc_div_r;
       s2_adc_start_r  <= s1_adc_start_r;
       s2_limit_r      <= {s1_steps_r, 2'b00};
     end
@@ -167,7 +173,8 @@ module fw_cfg_check
       s3_fail_steps_r <= s2_fail_steps_r;
       s3_fail_tx_r    <= s2_fail_tx_r;
       s3_fail_rx_r    <= s2_fail_rx_r;
-      s3_adc_end_r    <= ADC_END_W'(s2_adc_start_r) + ADC_END_W'(s2_product_r);
+      s3_adc_end_r    <= ADC_END_W'(s2_adc_start_r) + ADC_END_W'({s2_part_hi_r, HALF_W'(0)}) +
+                         ADC_END_W'(s2_part_lo_r);
       s3_limit_r      <= s2_limit_r;
     end
   end

@@ -44,7 +44,8 @@ module fw_csync_fs
 
   // The start instant 512(g + FS_LATENCY - 32k) + PHI is rounded to 1/64
   // cycle once here. A fraction that rounds to 64/64 moves the strobe one
-  // cycle later with code 0.
+  // cycle later with code 0. The offset is kept one cycle short of the start
+  // instant, because the strobe flop is set from the compare a cycle earlier.
   logic [        6:0] rounded_phi;
   logic [CYCLE_W-1:0] start_offset_r;
   logic [ CODE_W-1:0] start_code_r;
@@ -58,7 +59,7 @@ module fw_csync_fs
     end else begin
       start_offset_r <= CYCLE_W'(i_cfg.fs_latency) - (CYCLE_W'(i_cfg.position) << $clog2(
           HOP_CYCLES
-      )) + CYCLE_W'(rounded_phi[6]);
+      )) + CYCLE_W'(rounded_phi[6]) - 1'b1;
       start_code_r <= rounded_phi[CODE_W-1:0];
     end
   end
@@ -109,7 +110,8 @@ module fw_csync_fs
   // Notice, lead and strobe
   // ==========================================================================
 
-  logic [CYCLE_W-1:0] slave_start;
+  logic [CYCLE_W-1:0] local_target;
+  logic [CYCLE_W-1:0] slave_target;
   logic [CYCLE_W-1:0] slave_lead;
   logic [   FT_W-1:0] lead_r;
   logic [CYCLE_W-1:0] target_r;
@@ -117,8 +119,9 @@ module fw_csync_fs
   logic               strobe_r;
   logic [ CODE_W-1:0] code_r;
 
-  assign slave_start = grid_r + start_offset_r;
-  assign slave_lead  = slave_start - i_now - 1'b1;
+  assign local_target = i_now + CYCLE_W'(FS_GUARD - 1) + CYCLE_W'(i_cfg.fs_latency);
+  assign slave_target = grid_r + start_offset_r;
+  assign slave_lead   = slave_target - i_now;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -139,12 +142,12 @@ module fw_csync_fs
       end else if (accept_local) begin
         armed_r     <= 1'b1;
         lead_r      <= FT_W'(FS_GUARD) + FT_W'(i_cfg.fs_latency) - 1'b1;
-        target_r    <= i_now + CYCLE_W'(FS_GUARD - 1) + CYCLE_W'(i_cfg.fs_latency);
+        target_r    <= local_target;
         code_next_r <= '0;
       end else if (snap_valid_r) begin
         armed_r     <= 1'b1;
         lead_r      <= FT_W'(slave_lead);
-        target_r    <= slave_start - 1'b1;
+        target_r    <= slave_target;
         code_next_r <= start_code_r;
       end else if (armed_r && (i_now == target_r)) begin
         armed_r <= 1'b0;

@@ -42,11 +42,12 @@ module fw_pwr
   localparam int IDLE_CNT_W = $clog2(IDLE_ENTRY);
   localparam int HOLD_CYCLES = 3;
 
-  typedef enum logic [1:0] {
-    ING_IDLE  = 2'd0,
-    ING_GAP   = 2'd1,
-    ING_CMP   = 2'd2,
-    ING_APPLY = 2'd3
+  typedef enum logic [2:0] {
+    ING_IDLE     = 3'd0,
+    ING_GAP      = 3'd1,
+    ING_GAP_HIGH = 3'd2,
+    ING_CMP      = 3'd3,
+    ING_APPLY    = 3'd4
   } ingest_e;
 
   // ==========================================================================
@@ -146,11 +147,12 @@ module fw_pwr
         ing_state_r <= ING_IDLE;
       end else begin
         unique case (ing_state_r)
-          ING_IDLE:  ing_state_r <= wake_take ? ING_GAP : ING_IDLE;
-          ING_GAP:   ing_state_r <= ING_CMP;
-          ING_CMP:   ing_state_r <= ING_APPLY;
-          ING_APPLY: ing_state_r <= ING_IDLE;
-          default:   ing_state_r <= ING_IDLE;
+          ING_IDLE:     ing_state_r <= wake_take ? ING_GAP : ING_IDLE;
+          ING_GAP:      ing_state_r <= ING_GAP_HIGH;
+          ING_GAP_HIGH: ing_state_r <= ING_CMP;
+          ING_CMP:      ing_state_r <= ING_APPLY;
+          ING_APPLY:    ing_state_r <= ING_IDLE;
+          default:      ing_state_r <= ING_IDLE;
         endcase
       end
 

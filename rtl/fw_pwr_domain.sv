@@ -35,6 +35,8 @@ module fw_pwr_domain
 
   localparam int CNT_W = $clog2(DEPTH + 1);
   localparam int IDX_W = $clog2(DEPTH);
+  localparam int SECOND = DEPTH > 1 ? 1 : 0;
+  localparam int HALF_W = FT_W / 2;
 
   // ==========================================================================
   // State
@@ -50,6 +52,8 @@ module fw_pwr_domain
   logic                       cur_valid_r;
   logic [ FT_W-1:0]           cur_end_cmp_r;
 
+  logic [ FT_W-1:0]           last_end_r;
+
   logic [ FT_W-1:0]           head_rise_r;
   logic                       head_ok_r;
   logic                       rise_due_r;
@@ -59,6 +63,8 @@ module fw_pwr_domain
   logic                       release_inf_r;
   logic                       release_ok_r;
 
+  logic [ HALF_W:0]           gap_low_r;
+  logic                       gap_high_stage_r;
   logic [ FT_W-1:0]           gap_r;
   logic                       join_r;
 
@@ -72,10 +78,14 @@ module fw_pwr_domain
   logic                       need_on;
   logic                       release_now;
   logic                       head_change;
+  logic                       head_insert;
   logic [CNT_W-1:0]           count_popped;
-  logic [IDX_W-1:0]           last_idx;
   logic [IDX_W-1:0]           free_idx;
-  logic [ FT_W-1:0]           last_end;
+  (* keep *)logic [ FT_W-1:0]           rise_stay;
+  (* keep *)logic [ FT_W-1:0]           rise_shift;
+  (* keep *)logic [ FT_W-1:0]           rise_insert;
+  (* keep *)logic [ FT_W-1:0]           release_head;
+  (* keep *)logic [ FT_W-1:0]           release_horizon;
   logic                       timeout_hit;
 
   // ==========================================================================
@@ -83,8 +93,6 @@ module fw_pwr_domain
   // ==========================================================================
 
   assign activate = rise_due_r;
-  assign last_idx = count_r == '0 ? '0 : IDX_W'(count_r - CNT_W'(1));
-  assign last_end = q_end_r[last_idx];
 
   always_comb begin
     q_start_nxt  = q_start_r;
@@ -127,24 +135,42 @@ module fw_pwr_domain
     end
   end
 
-  // Entries are written before they are counted
+  // Entries are written before they are counted. The last use applied,
+  // inserted or joined, always ends the queue, so the gap compare takes its
+  // end from last_end_r instead of indexing the tail.
   always_ff @(posedge i_clk) begin
     q_start_r <= q_start_nxt;
     q_end_r   <= q_end_nxt;
+    if (i_apply_stage && i_use) begin
+      last_end_r <= i_use_end;
+    end
   end
 
   // ==========================================================================
   // Use merge
   // ==========================================================================
 
+  // The gap is subtracted in two halves, the low half with its borrow in the
+  // gap stage and the high half in the cycle after, to keep the carry chain
+  // short.
+  always_ff @(posedge i_clk) begin
+    if (i_gap_stage) begin
+      gap_low_r <= (HALF_W + 1)'(i_use_start[HALF_W-1:0]) - (HALF_W + 1)'(last_end_r[HALF_W-1:0]);
+    end
+    if (gap_high_stage_r) begin
+      gap_r <= {
+        i_use_start[FT_W-1:HALF_W] - last_end_r[FT_W-1:HALF_W] - HALF_W'(gap_low_r[HALF_W]),
+        gap_low_r[HALF_W-1:0]
+      };
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gap_r  <= '0;
-      join_r <= 1'b0;
+      gap_high_stage_r <= 1'b0;
+      join_r           <= 1'b0;
     end else begin
-      if (i_gap_stage) begin
-        gap_r <= i_use_start - last_end;
-      end
+      gap_high_stage_r <= i_gap_stage && !i_flush;
       if (i_gap_stage) begin
         join_r <= 1'b0;
       end else if (i_cmp_stage) begin
@@ -156,6 +182,20 @@ module fw_pwr_domain
   // ==========================================================================
   // Rise, end and release compares
   // ==========================================================================
+
+  // The rise time of every head candidate is formed in parallel and chosen
+  // afterwards, because the pop and insert decision arrives late in the cycle.
+  // The candidates are kept nets, so synthesis cannot share one subtractor
+  // behind that late choice. The release bases are kept apart for the same
+  // reason.
+  assign head_insert = i_apply_stage && i_use &&
+                       (count_r == '0 || (count_r == CNT_W'(1) && activate));
+  assign rise_stay = q_start_r[0] - i_rise_lead;
+  assign rise_shift = q_start_r[SECOND] - i_rise_lead;
+  assign rise_insert = i_use_start - i_rise_lead;
+
+  assign release_head = q_start_r[0] - i_release_lead;
+  assign release_horizon = i_horizon - i_release_lead;
 
   // A changed head or interval end suppresses its compare for one cycle, so
   // a flag never refers to the interval that was just replaced.
@@ -171,7 +211,7 @@ module fw_pwr_domain
       release_inf_r  <= 1'b0;
       release_ok_r   <= 1'b0;
     end else begin
-      head_rise_r <= q_start_nxt[0] - i_rise_lead;
+      head_rise_r <= head_insert ? rise_insert : activate ? rise_shift : rise_stay;
       head_ok_r   <= count_nxt != '0;
       rise_due_r  <= head_ok_r && !head_change && $signed(head_rise_r - i_ft) < 0;
 
@@ -187,7 +227,7 @@ module fw_pwr_domain
           cur_end_cmp_r - i_ft
       ) < 0;
 
-      release_base_r <= (count_r != '0 ? q_start_r[0] : i_horizon) - i_release_lead;
+      release_base_r <= count_r != '0 ? release_head : release_horizon;
       release_inf_r <= count_r == '0 && i_horizon_inf;
       release_ok_r <= !i_hold && (release_inf_r || $signed(release_base_r - i_ft) >= 0);
     end
@@ -243,6 +283,11 @@ module fw_pwr_domain
 `ifndef SYNTHESIS
 
   logic [FT_W-1:0] cur_start_q;
+  logic [FT_W-1:0] head_rise_q;
+
+  always_ff @(posedge i_clk) begin
+    head_rise_q <= q_start_nxt[0] - i_rise_lead;
+  end
 
   always_ff @(posedge i_clk) begin
     if (activate) begin
@@ -272,6 +317,15 @@ module fw_pwr_domain
 
   a_pop_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) activate |-> count_r != '0);
+
+  a_tail_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r != '0 |-> last_end_r == q_end_r[
+      IDX_W'(count_r-CNT_W'(1))
+  ]);
+
+  a_head_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_ok_r |-> head_rise_r == head_rise_q);
 
   a_head_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r != '0 |-> $signed(

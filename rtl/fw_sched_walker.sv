@@ -35,6 +35,9 @@ module fw_sched_walker
   localparam logic [PROFILE_IDX_W-1:0] PROFILE_MASK  = PROFILE_IDX_W'(NUM_PROFILES - 1);
   localparam int                       RESOLVE_LIMIT = 32;
   localparam int                       PRODUCT_W     = CYC16_W + ADC_DIV_W;
+  localparam int                       HALF_W        = CYC16_W / 2;
+  localparam int                       PART_W        = HALF_W + ADC_DIV_W;
+  localparam int                       HALF_FT_W     = FT_W / 2;
 
   typedef enum logic [3:0] {
     STAGE_IDLE,
@@ -46,6 +49,7 @@ module fw_sched_walker
     STAGE_END,
     STAGE_TAIL,
     STAGE_LAST,
+    STAGE_RX,
     STAGE_DONE
   } stage_e;
 
@@ -66,6 +70,7 @@ module fw_sched_walker
   logic [PHASE_W-1:0]       m_r;
   logic [31:0]              idx_r;
   logic [FT_W-1:0]          start_time_r;
+  logic [HALF_FT_W:0]       start_low_r;
 
   // Only the table index bits of START are used, and the reserved bits of a
   // table entry have no effect.
@@ -86,7 +91,10 @@ module fw_sched_walker
   logic [FT_W-1:0]          work_gap_r;
   logic [FT_W-1:0]          work_fe_r;
   profile_t                 profile_r;
+  logic [PART_W-1:0]        adc_part_lo_r;
+  logic [PART_W-1:0]        adc_part_hi_r;
   logic [PRODUCT_W-1:0]     adc_len_r;
+  logic [HALF_FT_W:0]       adc_off_low_r;
   logic [LEAD_W-1:0]        max_lag_r;
   logic [PROFILE_IDX_W-1:0] profile_sel;
 
@@ -122,6 +130,7 @@ module fw_sched_walker
       m_r            <= '0;
       idx_r          <= '0;
       start_time_r   <= '0;
+      start_low_r    <= '0;
     end else if (i_start) begin
       walking_r      <= 1'b1;
       first_r        <= 1'b1;
@@ -133,6 +142,7 @@ module fw_sched_walker
       m_r            <= '0;
       idx_r          <= '0;
       start_time_r   <= '0;
+      start_low_r    <= '0;
     end else begin
 
       // Advance to the next chirp
@@ -164,9 +174,15 @@ module fw_sched_walker
         end
       end
 
-      // Next start time
+      // The next start time is summed in two halves over STAGE_TAIL and
+      // STAGE_LAST to keep the carry chain short.
       if (stage_r == STAGE_TAIL) begin
-        start_time_r <= work_r.t_end + work_gap_r;
+        start_low_r <= (HALF_FT_W + 1)'(work_r.t_end[HALF_FT_W-1:0]) +
+                       (HALF_FT_W + 1)'(work_gap_r[HALF_FT_W-1:0]);
+      end
+      if (stage_r == STAGE_LAST) begin
+        start_time_r <= {work_r.t_end[FT_W-1:HALF_FT_W] + work_gap_r[FT_W-1:HALF_FT_W] +
+                         HALF_FT_W'(start_low_r[HALF_FT_W]), start_low_r[HALF_FT_W-1:0]};
       end
     end
   end
@@ -188,7 +204,8 @@ module fw_sched_walker
       STAGE_RAMP:    stage_nxt = STAGE_END;
       STAGE_END:     stage_nxt = STAGE_TAIL;
       STAGE_TAIL:    stage_nxt = STAGE_LAST;
-      STAGE_LAST:    stage_nxt = STAGE_DONE;
+      STAGE_LAST:    stage_nxt = STAGE_RX;
+      STAGE_RX:      stage_nxt = STAGE_DONE;
       STAGE_DONE: begin
         if (handoff) begin
           stage_nxt = (walking_r && !i_hold) ? STAGE_READ : STAGE_IDLE;
@@ -244,7 +261,10 @@ module fw_sched_walker
         work_r.slope      <= profile_r.slope;
         work_r.steps      <= profile_r.steps;
         work_r.ret_slope  <= profile_r.ret_slope;
-        adc_len_r         <= profile_r.adc_count * i_txrx.adc_div;
+        // The 16x8 window product is too slow for one cycle, so it is formed
+        // as two 8x8 halves that STAGE_END adds.
+        adc_part_lo_r     <= profile_r.adc_count[HALF_W-1:0] * i_txrx.adc_div;
+        adc_part_hi_r     <= profile_r.adc_count[CYC16_W-1:HALF_W] * i_txrx.adc_div;
         for (int t = 0; t < MAX_TX; t++) begin
           if (t < NUM_TX) begin
             work_r.tx_phase[t] <= phase_code(profile_r.ph_init[t], profile_r.ph_inc[t], work_m_r,
@@ -259,16 +279,28 @@ module fw_sched_walker
         work_r.t_end    <= work_r.t_ramp + {14'd0, profile_r.steps, 2'b00};
         work_r.t_adc_on <= work_r.t_ramp + FT_W'(profile_r.adc_start);
         work_r.t_tx_on  <= work_r.t_ramp - FT_W'(i_txrx.tx_lead);
+        adc_len_r       <= {adc_part_hi_r, HALF_W'(0)} + PRODUCT_W'(adc_part_lo_r);
       end
 
       STAGE_TAIL: begin
         work_r.t_tx_off  <= work_r.t_end + FT_W'(i_txrx.tx_lag);
-        work_r.t_adc_off <= work_r.t_adc_on + FT_W'(adc_len_r);
+        adc_off_low_r    <= (HALF_FT_W + 1)'(work_r.t_adc_on[HALF_FT_W-1:0]) +
+                            (HALF_FT_W + 1)'(adc_len_r[HALF_FT_W-1:0]);
         work_r.t_rx_on   <= work_r.t_adc_on - FT_W'(i_txrx.rx_lead);
         work_fe_r        <= work_r.t_end + FT_W'(max_lag_r);
       end
 
+      // The ADC window end is summed in halves over STAGE_TAIL and STAGE_LAST,
+      // which moves the receiver off time to STAGE_RX.
       STAGE_LAST: begin
+        work_r.t_adc_off <= {
+          work_r.t_adc_on[FT_W-1:HALF_FT_W] + HALF_FT_W'(adc_len_r[PRODUCT_W-1:HALF_FT_W]) +
+              HALF_FT_W'(adc_off_low_r[HALF_FT_W]),
+          adc_off_low_r[HALF_FT_W-1:0]
+        };
+      end
+
+      STAGE_RX: begin
         work_r.t_rx_off <= work_r.t_adc_off + FT_W'(i_txrx.rx_lag);
       end
 
