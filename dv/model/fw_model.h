@@ -1,0 +1,68 @@
+/* ========================================================================== */
+/* fw_model.h : chirp-path reference model, DPI-C entry points                */
+/* ========================================================================== */
+
+#ifndef FW_MODEL_H
+#define FW_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Expected output flags (fw_model_step) */
+#define FW_OUT_FCW_VALID   (1u << 0)
+#define FW_OUT_RX_EN       (1u << 1)
+#define FW_OUT_ADC_WIN     (1u << 2)
+#define FW_OUT_ADC_SAMPLE  (1u << 3)
+#define FW_OUT_FS_STROBE   (1u << 4)
+#define FW_OUT_IRQ         (1u << 5)
+#define FW_OUT_TX_SHIFT    8
+#define FW_OUT_FCW         (1u << 16)
+#define FW_OUT_PHASE       (1u << 17)
+
+/* Expected write and read responses */
+#define FW_RESP_OKAY       0
+#define FW_RESP_ERROR      1
+#define FW_RESP_EITHER     2
+
+/* Selectors of fw_model_info */
+#define FW_INFO_FRAME_BUSY     0
+#define FW_INFO_RUN_ACTIVE     1
+#define FW_INFO_CFG_SETTLED    2
+#define FW_INFO_ERRORS         3
+#define FW_INFO_LATE_COUNT     4
+#define FW_INFO_FRAMES_DONE    5
+#define FW_INFO_FRAME_FT0      6
+#define FW_INFO_FRAME_END      7
+#define FW_INFO_CHIRPS         8
+#define FW_INFO_CFG_ERR        9
+#define FW_INFO_OVERRUNS       10
+#define FW_INFO_IRQ_RAW        11
+#define FW_INFO_FRAMES_STARTED 12
+#define FW_INFO_TABLE_SETTLED  13
+#define FW_INFO_SWAPS          14
+#define FW_INFO_LAST_FS_CYCLE  15
+#define FW_INFO_LAST_FE_CYCLE  16
+
+void        fw_model_init(int num_tx, int max_dev, int num_profiles,
+                          int table_depth, int ts_depth);
+void        fw_model_reset(void);
+int         fw_model_step(long long cycle, unsigned int *fcw,
+                          unsigned int *phase, unsigned int *flags,
+                          unsigned int *care, unsigned int *alt_fcw,
+                          unsigned int *alt_phase);
+void        fw_model_observe(unsigned int fcw, unsigned int phase);
+int         fw_model_write(long long cycle, unsigned int addr,
+                           unsigned int data, unsigned int strb,
+                           int observed_error);
+int         fw_model_read(long long cycle, unsigned int addr,
+                          unsigned int *expected, unsigned int *mask);
+void        fw_model_request(long long cycle);
+long long   fw_model_info(int what);
+const char *fw_model_message(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
