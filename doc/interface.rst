@@ -114,8 +114,9 @@ The slave follows APB4. A transfer has a setup cycle (``i_psel`` high,
 high. ``i_pprot`` is ignored. ``o_prdata`` and ``o_pslverr`` are valid only in
 the cycle in which ``o_pready`` is high, and ``o_prdata`` is zero on writes.
 
-Every register access, read or write, has exactly two wait states:
-``o_pready`` is high in the third access cycle. A write takes effect at the
+Every access that is not a chirp table access, read or write, mapped or
+not, has exactly two wait states: ``o_pready`` is high in the third access
+cycle. A write takes effect at the
 end of that cycle. A read returns the register's value in the first access
 cycle, except where a register below says otherwise.
 
@@ -148,6 +149,9 @@ raised, and the transfer has no effect, in the following cases:
 
 Addresses of profiles and table entries that exist only in the large build are
 mapped in both builds, and read as zero and ignore writes in the small one.
+Register bits not listed in section 4 read as zero, and so do the TX_MASK,
+PH_INIT and PH_INC bits of transmitters that a build lacks. A chirp table word
+is stored and read back in full.
 
 4 Register Map
 ==============
@@ -400,7 +404,9 @@ request and the swap are ordered as follows. A request accepted in the same
 cycle as the swap plays the new configuration. A request accepted while the
 check runs or the swap is pending makes the swap wait for the end of that
 frame, so a frame never sees a new value and never plays a half-copied bank.
-In the cycle of the swap CFG_APPLIED is raised and COMMIT_BUSY is cleared.
+COMMIT_BUSY stays set through the swap cycle, so a write whose first access
+cycle is the swap cycle is still refused, and it is clear from the next
+cycle. The CFG_APPLIED event occurs in the swap cycle.
 Cascade, power and time-base settings take effect at the swap too, so a
 commit made while no frame runs applies at once.
 
@@ -505,7 +511,8 @@ is still running, PT keeps counting modulo 4 x FRAME_PERIOD and requests
 again one period later. Only a single device or the master has a period
 timer. The period timer stops when the run ends, when it has started
 FRAME_COUNT frames, or when STOP is given. A frame started by software or the
-trigger during a periodic run restarts PT at its FT = 0.
+trigger during a periodic run restarts PT at its FT = 0. The period timer
+runs only if FRAME_PERIOD was not zero at FT = 0 of the run's last frame.
 
 6.6 STOP and ABORT
 ------------------
@@ -518,8 +525,11 @@ play one frame and end the run, and START and ABORT in one write play
 nothing. A pending frame is cancelled and a
 running frame stops: from the second cycle after the command cycle
 ``o_tx_en``, ``o_rx_en``, ``o_adc_win`` and ``o_adc_sample`` are low,
-``o_fcw_valid`` stays low and ``o_fcw`` holds its value. An aborted frame
-raises no FRAME_END.
+``o_fcw_valid`` stays low and ``o_fcw`` holds its value. In the cycle after
+the command cycle the outputs show either the frame's values or the safe
+ones. An aborted frame raises no FRAME_END. A cancelled pending frame pulses
+no ``o_fs_strobe``. On a master an FS symbol already scheduled for launch is
+still sent, so in a chain ABORT is given to every device.
 
 7 Ramp Synthesizer
 ==================
@@ -529,8 +539,8 @@ raises no FRAME_END.
 
 ``o_fcw_valid`` is high for one cycle at every FT = 4t with 0 <= 4t <= E(N - 1)
 of a frame, and ``o_fcw`` then carries W(t), the upper 32 bits of the 48-bit
-accumulator value A(t). Between frames ``o_fcw`` holds the last word. After
-reset ``o_fcw`` is zero.
+accumulator value A(t), and holds it until the next tick. Between frames
+``o_fcw`` holds the last word. After reset ``o_fcw`` is zero.
 
 For tick t inside chirp n (from the end of chirp n - 1 to E(n)), A(t) is:
 
@@ -1179,8 +1189,9 @@ the head entry in the cycle after the write's ``o_pready`` cycle.
 11 Interrupts
 =============
 
-Each event sets its bit in IRQ_RAW. ``o_irq`` is high while any bit of IRQ_RAW
-AND IRQ_EN is set. Writing a one to an IRQ_STATUS bit clears the IRQ_RAW bit;
+Each event sets its bit in IRQ_RAW from the cycle after the event.
+``o_irq`` is high in exactly the cycles in which a bit of IRQ_RAW AND IRQ_EN
+is set. Writing a one to an IRQ_STATUS bit clears the IRQ_RAW bit;
 an event in the same cycle as the clear sets it again. The sources are listed
 in the following table.
 
@@ -1252,7 +1263,8 @@ Requests that meet on one resource resolve as listed in the following table.
 ========
 
 While ``i_rst_n`` is low, ``o_pready`` is low, every enable, request and
-strobe output is low, ``o_fcw`` is zero and the link inputs are ignored. After
+strobe output is low, ``o_fcw``, ``o_tx_phase``, ``o_dn_code`` and
+``o_fs_code`` are zero and the link inputs are ignored. After
 reset every register has its reset value, the chirp table is cleared (5.4)
 and the block is idle. The first register access after reset is served with
 the usual two wait states, and a table access waits for the clear.
