@@ -811,6 +811,19 @@ module tb_csync
         slave_frame();
       end
 
+      // A pulse far too long for any symbol, whose width wraps onto a ROUND
+      // in a short width counter
+      "csync_long_pulse": begin
+        setup(1'b0, rng.uniform_range(0.0, 512.0));
+        build_hops(JITTER_PS);
+        wait_reset();
+        slave_rounds(1, FAULT_NONE, 0);
+        up_pulse(cycle + 40, 0, 8, 36);
+        wait_cycles(200);
+        slave_rounds(1, FAULT_NONE, 0);
+        slave_frame();
+      end
+
       // FS in the middle of a round aborts it
       "csync_fs_round": begin
         longint grid;

@@ -947,6 +947,40 @@ task automatic test_random();
 endtask
 
 // ============================================================================
+// period_latency
+// ============================================================================
+
+// Periodic runs whose FS_LATENCY is not a whole number of ticks, so the period
+// timer's request falls on every phase of the tick
+task automatic test_period_latency();
+  timing_s     t;
+  profile_s    x;
+  int unsigned period;
+
+  t = random_timing(8);
+  write_timing(t);
+  for (int p = 0; p < NUM_PROFILES; p++) begin
+    x       = random_profile(t, 24, 4, 1'b0);
+    x.idle  = 20;
+    x.steps = 24;
+    write_profile(p, x);
+  end
+  random_table(0, 4);
+  write_subframe(0, 0, 2, 1, 1, 0);
+  period = (2 * 176 + 32 + 32 + 136 + 40) / 4;
+  for (int extra = 1; extra < 4; extra++) begin
+    note($sformatf("periodic run with FS_LATENCY %0d", 128 + extra));
+    wr(REG_FS_LATENCY, 128 + extra);
+    write_frame_cfg(1'b1, 1'b0, 0, 3, period);
+    commit_wait();
+    check_counters();
+    start_sw();
+    wait_run_done();
+    check_counters();
+  end
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -965,6 +999,12 @@ task automatic run_test(input string name);
     "irq":             test_irq();
     "reset_mid":       test_reset_mid();
     "random":          test_random();
-    default:           fail($sformatf("unknown test %s", name));
+    "period_latency":  test_period_latency();
+    default: begin
+      bit found;
+      run_test_pwr(name, found);
+      if (!found) run_test_time(name, found);
+      if (!found) fail($sformatf("unknown test %s", name));
+    end
   endcase
 endtask
