@@ -1143,8 +1143,8 @@ high from 16 cycles after ``o_round_active`` rises until it falls.
 10.1 Time
 ---------
 
-The time is a 64-bit cycle count with a 6-bit fraction in 1/64 cycle. It
-resets to zero and advances by one every cycle. Reading TIME_LO returns the
+The time is a 64-bit cycle count with a 6-bit fraction in 1/64 cycle. It is
+zero in the first cycle after reset and advances by one every cycle. Reading TIME_LO returns the
 time's low word in the first access cycle and latches the high word and the
 fraction of that cycle into TIME_HI and TIME_FRAC.
 
@@ -1178,10 +1178,13 @@ that cycle and an information word laid out in the following table.
 
 Timestamps enter a FIFO of TS_DEPTH entries. TS_TIME_LO, TS_TIME_HI and
 TS_INFO show the oldest entry (zero when empty), and a write to TS_POP removes
-it. The frame start and the start of chirp 0 fall in one cycle: the frame
+it. An entry written in cycle c is visible from cycle c + 1. The frame start
+and the start of chirp 0 fall in one cycle. With both enables set, the frame
 start entry is written in that cycle and the chirp entry one cycle later,
 with the time of the frame-start cycle, and its full check is made in the
-later cycle. A timestamp that finds the FIFO full is dropped, the overflow
+later cycle. With TS_CHIRP_EN alone, the chirp 0 entry is written in the
+frame-start cycle. FRAME is 0 for the first frame of a run. A pop in the cycle
+of a push into a full FIFO frees the slot, and the push is kept. A timestamp that finds the FIFO full is dropped, the overflow
 flag is set and TS_OVERFLOW is raised. TS_LEVEL is raised by a push without a
 pop that brings the level to TS_LEVEL (not zero). A write to TS_POP removes
 the head entry in the cycle after the write's ``o_pready`` cycle.
@@ -1191,9 +1194,10 @@ the head entry in the cycle after the write's ``o_pready`` cycle.
 
 Each event sets its bit in IRQ_RAW from the cycle after the event.
 ``o_irq`` is high in exactly the cycles in which a bit of IRQ_RAW AND IRQ_EN
-is set. Writing a one to an IRQ_STATUS bit clears the IRQ_RAW bit;
-an event in the same cycle as the clear sets it again. The sources are listed
-in the following table.
+is set. Writing a one to an IRQ_STATUS bit clears the IRQ_RAW bit, and an
+event in the same cycle as the clear sets it again. The sources and the cycle
+of each event are listed in the following table, with P the ``o_pready``
+cycle of the write that caused it.
 
 .. table:: Interrupt sources
 
@@ -1202,16 +1206,16 @@ in the following table.
    === ============= ==========================================================
    0   FRAME_START   FT = 0 of a frame
    1   FRAME_END     FT = FE of a frame
-   2   CFG_APPLIED   A swap took place
-   3   CFG_ERROR     The commit check failed
+   2   CFG_APPLIED   The swap cycle
+   3   CFG_ERROR     The failing check's verdict, cycle P + NUM_PROFILES + 5
    4   LATE          A late event (8.4)
-   5   TRIG_OVERRUN  A frame-start request was dropped
-   6   CSYNC_DONE    A measurement round ended
+   5   TRIG_OVERRUN  The cycle after the dropped request
+   6   CSYNC_DONE    The round end (9.4)
    7   CSYNC_ERROR   A symbol or probe error, or an FS while a frame runs
-   8   PWR_ERROR     An acknowledge missed ACK_TIMEOUT
-   9   TS_LEVEL      The timestamp FIFO reached TS_LEVEL
-   10  TS_OVERFLOW   A timestamp was dropped
-   11  RUN_END       A run ended
+   8   PWR_ERROR     The first cycle with the domain's error bit set (8.5)
+   9   TS_LEVEL      The cycle after the push that brought the level to TS_LEVEL
+   10  TS_OVERFLOW   The cycle after the dropped push
+   11  RUN_END       A run ended (6.1)
    === ============= ==========================================================
 
 12 Errors and Ordering
