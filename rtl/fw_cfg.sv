@@ -290,7 +290,6 @@ module fw_cfg
 
   fw_cfg_regs #(
     .NUM_TX      (NUM_TX),
-    .MAX_DEV     (MAX_DEV),
     .NUM_PROFILES(NUM_PROFILES)
   ) u_regs (
     .i_clk            (i_clk),

@@ -6,7 +6,6 @@ module fw_cfg_regs
   import fw_pkg::*;
 #(
   parameter int NUM_TX       = 4,
-  parameter int MAX_DEV      = 8,
   parameter int NUM_PROFILES = 16
 ) (
   input  logic                        i_clk,
@@ -32,8 +31,6 @@ module fw_cfg_regs
   // ==========================================================================
 
   // verilog_format: off
-  localparam int                    POSITION_BITS = $clog2(MAX_DEV);
-  localparam logic [POSITION_W-1:0] POSITION_KEEP = POSITION_W'((1 << POSITION_BITS) - 1);
   localparam logic [MAX_TX-1:0]     TX_KEEP       = MAX_TX'((1 << NUM_TX) - 1);
   // verilog_format: on
 
@@ -272,7 +269,7 @@ module fw_cfg_regs
         REG_CSYNC_CFG: begin
           merged                          = merge_bytes(word_csync_cfg, i_wdata, i_strobe);
           cfg_shadow_nxt.csync.role       = role_e'(merged[1:0]);
-          cfg_shadow_nxt.csync.position   = merged[6:4] & POSITION_KEEP;
+          cfg_shadow_nxt.csync.position   = merged[6:4];
           cfg_shadow_nxt.csync.last       = merged[8];
           cfg_shadow_nxt.csync.auto_round = merged[9];
           cfg_shadow_nxt.csync.rounds     = merged[15:12];
