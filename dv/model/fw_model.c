@@ -151,7 +151,17 @@ static struct {
   uint32_t cfg_err;
   uint32_t status_prev;
   cyc_t    unsure[NUM_ITEMS];
+
+  /* power model */
+  cyc_t    deep_idle_en_seen;
 } m;
+
+static fw_model_gate_fn gate_hook;
+static const fw_model_ts_hooks_t *ts_hooks;
+
+/* A dropped request of cycle r counts in cycle r + 1 (9.4) */
+static cyc_t overrun_due[4];
+static int   overrun_queued;
 
 /* ========================================================================== */
 /* Helpers                                                                    */
@@ -370,7 +380,7 @@ static uint32_t commit_check(const cfg_t *cfg) {
     uint64_t wake = g(cfg, FW_REG_PWR_LAT(d)) & 0xFFFFu;
     if (wake > wake_max) wake_max = wake;
   }
-  if (fsl < 32u * pos + 64u + wake_max + 3u) return cfg_error(FW_RULE_FS_LATENCY, 0u);
+  if (fsl < 32u * pos + 80u + wake_max + 3u) return cfg_error(FW_RULE_FS_LATENCY, 0u);
   uint64_t period = g(cfg, FW_REG_FRAME_PERIOD);
   if (period != 0u && !(4u * period > 32u + fsl)) return cfg_error(FW_RULE_PERIOD, 0u);
   if (adc_div < 1u) return cfg_error(FW_RULE_ADC_DIV, 0u);
@@ -517,9 +527,8 @@ static void accept_request(cyc_t c) {
     model_error("frame request in cycle %lld while the swap time is unknown", c);
   }
   if (frame_busy()) {
-    if (m.overrun_count != 0xFFFFFFFFu) m.overrun_count++;
-    touch(ITEM_OVERRUN, c + SETTLE);
-    raise_irq(5, c);
+    if (overrun_queued < 4) overrun_due[overrun_queued++] = c + 1;
+    touch(ITEM_OVERRUN, c + 1 + SETTLE);
     return;
   }
   if (!m.run_active) {
@@ -698,7 +707,10 @@ void fw_model_reset(void) {
   m.overrun_count  = 0;
   m.cfg_err        = 0;
   m.status_prev    = status_word(0);
+  m.deep_idle_en_seen = NEVER;
+  overrun_queued      = 0;
   for (int i = 0; i < NUM_ITEMS; i++) m.unsure[i] = NEVER;
+  if (ts_hooks) ts_hooks->reset();
 }
 
 int fw_model_step(long long cycle, unsigned int *fcw, unsigned int *phase, unsigned int *flags,
@@ -707,6 +719,7 @@ int fw_model_step(long long cycle, unsigned int *fcw, unsigned int *phase, unsig
   uint32_t out     = 0;
   int      alt     = 0;
   int      request = 0;
+  int      chirp_start = 0;
 
   *alt_fcw   = 0;
   *alt_phase = 0;
@@ -724,6 +737,14 @@ int fw_model_step(long long cycle, unsigned int *fcw, unsigned int *phase, unsig
       } else {
         end_run(c);
       }
+    }
+  }
+
+  for (int i = 0; i < overrun_queued; i++) {
+    if (overrun_due[i] == c) {
+      if (m.overrun_count != 0xFFFFFFFFu) m.overrun_count++;
+      raise_irq(5, c);
+      overrun_due[i--] = overrun_due[--overrun_queued];
     }
   }
 
@@ -754,6 +775,11 @@ int fw_model_step(long long cycle, unsigned int *fcw, unsigned int *phase, unsig
     m.last_fs  = c;
     out |= FW_OUT_FS_STROBE;
     raise_irq(0, c);
+    if (ts_hooks) {
+      ts_hooks->frame_start(c, m.frames_started - 1u, g(&m.active, FW_REG_TS_CFG),
+                            ((unsigned long long)g(&m.active, FW_REG_TIME_LOAD_HI) << 32) |
+                                g(&m.active, FW_REG_TIME_LOAD_LO));
+    }
   }
 
   /* running frame */
@@ -781,6 +807,8 @@ int fw_model_step(long long cycle, unsigned int *fcw, unsigned int *phase, unsig
       fe_hit        = 0;
     } else {
       frame_outputs(fr, (uint64_t)(c - fr->ft0), &out, &fe_hit);
+      chirp_start = fr->chirp[fr->cur].s == (uint64_t)(c - fr->ft0);
+      if (chirp_start && ts_hooks) ts_hooks->chirp_start(c, (unsigned int)fr->cur);
     }
     if (fe_hit) {
       m.running = 0;
@@ -791,6 +819,17 @@ int fw_model_step(long long cycle, unsigned int *fcw, unsigned int *phase, unsig
       uint32_t fc = g(&m.active, FW_REG_FRAME_COUNT);
       if (m.stop_pending || (fc != 0u && m.frames_done >= fc)) end_run(c);
     }
+  }
+
+  /* domain gating and its late events */
+  if (gate_hook) {
+    uint32_t late = gate_hook(c, &out, chirp_start);
+    for (int b = 0; b < 8; b++) {
+      if ((late >> b) & 1u) count_late(1u << b, c);
+    }
+  }
+  if ((g(&m.active, FW_REG_PWR_IDLE) | fw_model_staged_reg(FW_REG_PWR_IDLE)) >> 31) {
+    m.deep_idle_en_seen = c;
   }
 
   /* status bookkeeping */
@@ -806,6 +845,14 @@ int fw_model_step(long long cycle, unsigned int *fcw, unsigned int *phase, unsig
   }
   if (c >= m.table_free_min - SETTLE && c <= m.table_free_max + SETTLE) {
     touch(ITEM_STATUS + 6, c + SETTLE);
+  }
+
+  /* timestamps, and events raised by the tests */
+  if (ts_hooks) {
+    uint32_t ts_bits = ts_hooks->step(c);
+    for (int b = 0; b < 12; b++) {
+      if ((ts_bits >> b) & 1u) raise_irq(b, c);
+    }
   }
 
   /* interrupt pin */
@@ -894,6 +941,7 @@ int fw_model_write(long long cycle, unsigned int addr, unsigned int data, unsign
       if (addr == FW_REG_IRQ_STATUS) {
         uint32_t clear = data & bytes & 0xFFFu;
         m.irq_raw &= ~clear;
+        if (ts_hooks && ((clear >> 10) & 1u)) ts_hooks->clear_overflow(c);
         for (int b = 0; b < 12; b++) {
           if ((clear >> b) & 1u) touch(ITEM_IRQ + b, c + SETTLE);
         }
@@ -916,6 +964,8 @@ int fw_model_write(long long cycle, unsigned int addr, unsigned int data, unsign
       if (addr == FW_REG_CTRL && (strb & 1u)) {
         m.cmd_cycle = c + 1;
         m.cmd_bits  = data & 0xFu;
+      } else if (addr == FW_REG_TS_POP) {
+        if (ts_hooks) ts_hooks->pop(c + 1);
       } else if (addr == FW_REG_COMMIT && (strb & 1u) && (data & 1u)) {
         if (m.commit == COMMIT_SWAP) do_swap(c);
         if (m.commit == COMMIT_FAIL) {
@@ -960,6 +1010,10 @@ int fw_model_read(long long cycle, unsigned int addr, unsigned int *expected, un
     *expected = 0;
     *mask     = 0;
     return FW_RESP_ERROR;
+  }
+  if (ts_hooks && ts_hooks->read(c, addr & 0x1FFFu, expected, mask)) {
+    *expected &= *mask;
+    return FW_RESP_OKAY;
   }
   if (skip) care = 0;
 
@@ -1040,6 +1094,17 @@ void fw_model_request(long long cycle) {
   m.trig[m.trig_count++] = cycle;
 }
 
+static cyc_t next_period_request(void) {
+  uint32_t fc     = g(&m.active, FW_REG_FRAME_COUNT);
+  uint64_t period = 4u * (uint64_t)g(&m.active, FW_REG_FRAME_PERIOD);
+  uint64_t fsl    = g(&m.active, FW_REG_FS_LATENCY) & 0xFFFFu;
+  if (!m.run_active || !m.pt_valid || m.stop_pending || period == 0u) return -1;
+  if (fc != 0u && m.frames_started >= fc) return -1;
+  cyc_t first = m.pt_base + (cyc_t)(period - (32u + fsl));
+  if (first > m.cycle) return first;
+  return first + ((m.cycle - first) / (cyc_t)period + 1) * (cyc_t)period;
+}
+
 long long fw_model_info(int what) {
   const frame_t *fr = m.pending ? &m.frame[m.pend_slot] : &m.frame[m.run_slot];
   switch (what) {
@@ -1062,8 +1127,44 @@ long long fw_model_info(int what) {
     case FW_INFO_SWAPS:          return m.swaps;
     case FW_INFO_LAST_FS_CYCLE:  return m.last_fs;
     case FW_INFO_LAST_FE_CYCLE:  return m.last_fe;
+    case FW_INFO_DEEP_IDLE_EN:   return m.cycle <= m.deep_idle_en_seen + 2;
+    case FW_INFO_NEXT_PERIOD:    return next_period_request();
     default:                     return -1;
   }
 }
 
 const char *fw_model_message(void) { return m.message; }
+
+/* ========================================================================== */
+/* Access for the power model                                                 */
+/* ========================================================================== */
+
+int fw_model_chirp_uses(long long index, long long window[8]) {
+  const frame_t *fr = m.pending ? &m.frame[m.pend_slot] : &m.frame[m.run_slot];
+  if (!fr->live || index < 0 || (size_t)index >= fr->count) return -1;
+  const chirp_t *c = &fr->chirp[index];
+  int used = 1;
+  window[0] = (long long)c->s;
+  window[1] = (long long)c->e;
+  window[2] = (long long)c->r - fr->tx_lead;
+  window[3] = (long long)(c->e + fr->tx_lag);
+  window[4] = (long long)c->a_on - fr->rx_lead;
+  window[5] = (long long)(c->a_off + fr->rx_lag);
+  window[6] = (long long)c->a_on;
+  window[7] = (long long)c->a_off;
+  if (c->tx_mask) used |= 2;
+  if (c->adc_used) used |= 4 | 8;
+  return used;
+}
+
+unsigned int fw_model_active_reg(unsigned int addr) { return g(&m.active, addr); }
+
+unsigned int fw_model_staged_reg(unsigned int addr) {
+  return g(m.commit == COMMIT_SWAP ? &m.staged : &m.active, addr);
+}
+
+void fw_model_set_gate(fw_model_gate_fn gate) { gate_hook = gate; }
+
+void fw_model_raise_event(long long cycle, int irq_bit) { raise_irq(irq_bit, cycle); }
+
+void fw_model_set_ts(const fw_model_ts_hooks_t *hooks) { ts_hooks = hooks; }

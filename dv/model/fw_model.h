@@ -43,6 +43,8 @@ extern "C" {
 #define FW_INFO_SWAPS          14
 #define FW_INFO_LAST_FS_CYCLE  15
 #define FW_INFO_LAST_FE_CYCLE  16
+#define FW_INFO_DEEP_IDLE_EN   17
+#define FW_INFO_NEXT_PERIOD    18
 
 void        fw_model_init(int num_tx, int max_dev, int num_profiles,
                           int table_depth, int ts_depth);
@@ -60,6 +62,33 @@ int         fw_model_read(long long cycle, unsigned int addr,
 void        fw_model_request(long long cycle);
 long long   fw_model_info(int what);
 const char *fw_model_message(void);
+
+/* Power model access: use windows in FT of chirp index of the pending or
+   running frame (PLL, TX, RX, ADC, on and off each), the active copy of a
+   global register and the copy a passed commit will swap in, the domain
+   gating hook and interrupt events */
+typedef unsigned int (*fw_model_gate_fn)(long long cycle, unsigned int *flags, int chirp_start);
+
+int          fw_model_chirp_uses(long long index, long long window[8]);
+unsigned int fw_model_active_reg(unsigned int addr);
+unsigned int fw_model_staged_reg(unsigned int addr);
+void         fw_model_set_gate(fw_model_gate_fn gate);
+void         fw_model_raise_event(long long cycle, int irq_bit);
+
+/* Time base and timestamp model: hooks installed by fw_ts_enable */
+typedef struct {
+  void         (*reset)(void);
+  void         (*frame_start)(long long cycle, unsigned int frame, unsigned int ts_cfg,
+                              unsigned long long time_load);
+  void         (*chirp_start)(long long cycle, unsigned int chirp);
+  unsigned int (*step)(long long cycle);
+  void         (*pop)(long long cycle);
+  void         (*clear_overflow)(long long cycle);
+  int          (*read)(long long cycle, unsigned int addr, unsigned int *value,
+                       unsigned int *care);
+} fw_model_ts_hooks_t;
+
+void fw_model_set_ts(const fw_model_ts_hooks_t *hooks);
 
 #ifdef __cplusplus
 }

@@ -81,6 +81,8 @@ package fw_tb_pkg;
   localparam int INFO_SWAPS = 14;
   localparam int INFO_LAST_FS_CYCLE = 15;
   localparam int INFO_LAST_FE_CYCLE = 16;
+  localparam int INFO_DEEP_IDLE_EN = 17;
+  localparam int INFO_NEXT_PERIOD = 18;
 
   // ==========================================================================
   // Random source
@@ -139,5 +141,44 @@ package fw_tb_pkg;
                                               input int unsigned bpm);
     return (profile & 32'hF) | ((tx_en & 32'hF) << 4) | ((bpm & 32'hF) << 8);
   endfunction
+
+  // ==========================================================================
+  // Power sequencing model (DPI-C) and power controller modes
+  // ==========================================================================
+
+  import "DPI-C" function void fw_model_pwr_enable(
+    input int gate,
+    input int timing
+  );
+  import "DPI-C" function string fw_model_pwr_sample(
+    input longint cycle,
+    input int     req,
+    input int     sync_ack,
+    input int     psel,
+    input int     trigger_sync,
+    input int     deep_idle
+  );
+  import "DPI-C" function void fw_model_pwr_abort(input longint command_cycle);
+  import "DPI-C" function int fw_model_pwr_status(
+    input  longint      cycle,
+    output int unsigned expected,
+    output int unsigned mask
+  );
+  import "DPI-C" function longint fw_model_pwr_info(input int what);
+
+  localparam int PWR_INFO_MAX_EARLY = 0;
+  localparam int PWR_INFO_RISES = 1;
+  localparam int PWR_INFO_INTERVALS = 2;
+  localparam int PWR_INFO_DEEP_CYCLES = 3;
+  localparam int PWR_INFO_DEEP_ENTRIES = 4;
+  localparam int PWR_INFO_TIMEOUTS = 5;
+  localparam int PWR_INFO_LATE_RISES = 6;
+
+  typedef enum int {
+    PWR_EXACT,
+    PWR_RANDOM,
+    PWR_SLOW_DROP,
+    PWR_NEVER
+  } pwr_mode_e;
 
 endpackage

@@ -62,6 +62,8 @@ module tb_top
   int unsigned                                pwr_wake_lat   [NUM_DOMAINS];
   int unsigned                                pwr_off_lat    [NUM_DOMAINS];
   logic        [NUM_DOMAINS-1:0]              pwr_ack_enable;
+  pwr_mode_e                                  pwr_mode       [NUM_DOMAINS];
+  int unsigned                                pwr_slow_off   [NUM_DOMAINS];
 
   // ==========================================================================
   // Design under test and its surroundings
@@ -115,6 +117,8 @@ module tb_top
       .i_req       (pwr_req),
       .i_wake_lat  (pwr_wake_lat),
       .i_off_lat   (pwr_off_lat),
+      .i_mode      (pwr_mode),
+      .i_slow_off  (pwr_slow_off),
       .i_ack_enable(pwr_ack_enable),
       .o_ack       (pwr_ack)
   );
@@ -259,7 +263,8 @@ module tb_top
            ));
     end
     if (fs_code !== '0) fail($sformatf("o_fs_code %0d on a single device", fs_code));
-    if (deep_idle !== 1'b0) fail("o_deep_idle high with DEEP_IDLE_EN clear");
+    if (deep_idle !== 1'b0 && fw_model_info(INFO_DEEP_IDLE_EN) == 0)
+      fail("o_deep_idle high with DEEP_IDLE_EN clear");
     if (pready && !(psel && penable)) fail("o_pready outside an access cycle");
 
     if (fs_strobe) begin
@@ -617,6 +622,8 @@ module tb_top
   // ==========================================================================
 
   `include "fw_tb_tests.svh"
+  `include "fw_tb_tests_pwr.svh"
+  `include "fw_tb_tests_time.svh"
 
   // ==========================================================================
   // Main
@@ -649,6 +656,8 @@ module tb_top
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       pwr_wake_lat[d] = 0;
       pwr_off_lat[d]  = 0;
+      pwr_mode[d]     = PWR_EXACT;
+      pwr_slow_off[d] = 0;
     end
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
