@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, tests, elaboration, mutants and synthesis
+# Makefile : lint, tests, elaboration, coverage, mutants, synthesis, layout
 # ============================================================================
 
 SHELL        := /bin/bash
@@ -13,6 +13,7 @@ SDC          := syn/constraints.sdc
 SYNTH_DIR    := build/synth
 JOBS         ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n - 1 : 1 )))
 RUN_TIMEOUT  ?= 300
+FORMAL_TIMEOUT ?= 240
 
 # ============================================================================
 # Builds
@@ -21,6 +22,19 @@ RUN_TIMEOUT  ?= 300
 BUILDS       := large small
 PARAMS_large :=
 PARAMS_small := NUM_TX=2 MAX_DEV=2 NUM_PROFILES=4 TABLE_DEPTH=64 TS_DEPTH=8
+
+# ============================================================================
+# Layout
+# ============================================================================
+
+# Each build is laid out whole, from the same settings and constraints
+PNR_BUILDS     ?= $(BUILDS)
+PNR_BUILD      ?= small
+PNR_DIR         = build/pnr/$(PNR_BUILD)
+PNR_CORES      ?= $(shell n=$$(nproc); echo $$(( n > 4 ? 4 : n )))
+LAYOUT_RESULTS  = $(PNR_DIR)/layout/results/asap7/flatworm_rcs/$(PNR_BUILD)
+LAYOUT_REPORTS  = $(PNR_DIR)/layout/reports/asap7/flatworm_rcs/$(PNR_BUILD)
+SIGNOFF         = $(LAYOUT_REPORTS)/signoff.txt
 
 include tools/flow.mk
 
@@ -34,11 +48,14 @@ BENCH_TOP_top   := tb_top
 BENCH_TOP_csync := tb_csync
 BENCH_TOP_chain := tb_chain
 
-BENCH_C_top     := dv/model/fw_model.c
+BENCH_C_top     := dv/model/fw_model.c dv/model/fw_model_pwr.c dv/model/fw_model_ts.c
 BENCH_C_csync   := dv/model/fw_chain_model.c
 BENCH_C_chain   := dv/model/fw_chain_model.c
 
-bench_sources = -f $(RTL_F) -f dv/$(1).f $(BENCH_C_$(1))
+# The proved properties also run in the top-level simulations
+BENCH_F_top     := -f dv/formal_binds.f
+
+bench_sources = -f $(RTL_F) -f dv/$(1).f $(BENCH_F_$(1)) $(BENCH_C_$(1))
 
 REGRESS_ARGS  = $(foreach b,$(BENCHES),--bench $(b) $(BENCH_TOP_$(b)) \
                   dv/tests/$(b).list '$(call bench_sources,$(b))') \
@@ -48,12 +65,43 @@ REGRESS_ARGS  = $(foreach b,$(BENCHES),--bench $(b) $(BENCH_TOP_$(b)) \
                 --jobs $(JOBS) --timeout $(RUN_TIMEOUT)
 
 # ============================================================================
+# Coverage
+# ============================================================================
+
+COV_DIR         := build/coverage
+COV_BUILD        = verilator --binary --timing --timescale 1ps/1fs --assert \
+                     --coverage-line --coverage-user -Wno-fatal -Wno-lint \
+                     -Wno-style --top-module {top} {params} -Mdir {dir} -o sim \
+                     -j {jobs} -CFLAGS '{cflags}' {sources} -f dv/cover.f
+COV_PARAM        = -G{name}={value}
+
+# The top-level tests become one coroutine of about 25 MB of C++, which gcc
+# takes over ten minutes to optimize and about one minute to compile at -O0
+COV_CFLAGS_top   := -O0
+COV_CFLAGS_csync := -O1
+COV_CFLAGS_chain := -O1
+
+COVERAGE_ARGS    = $(foreach b,$(BENCHES),--bench $(b) $(BENCH_TOP_$(b)) \
+                     dv/tests/$(b).list '$(call bench_sources,$(b))' \
+                     --cflags '$(b)=$(COV_CFLAGS_$(b))') \
+                   $(foreach b,$(BUILDS),--build $(b) '$(PARAMS_$(b))') \
+                   --compile='$(COV_BUILD)' --param='$(COV_PARAM)' \
+                   --waivers lint/coverage_waivers --out $(COV_DIR) \
+                   --jobs $(JOBS) --timeout $(RUN_TIMEOUT)
+
+# ============================================================================
+# Formal proofs
+# ============================================================================
+
+FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
+
+# ============================================================================
 # Targets
 # ============================================================================
 
-TOOLS        := verilator slang python3 shuf $(FLOW_TOOLS)
+TOOLS        := verilator verilator_coverage slang python3 shuf $(FLOW_TOOLS)
 
-.PHONY: all check-tools lint test elab mutants synth clean
+.PHONY: all check-tools lint test elab mutants coverage formal synth pnr pnr-build clean
 
 all: lint test elab mutants
 
@@ -71,6 +119,10 @@ lint_cmd = verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt \
            slang -q --top $(TOP) -f lint/slang.f -f $(RTL_F) $(RAM_MODEL) \
              $(foreach p,$(PARAMS_$(1)),-G $(p)) && [ $$status -eq 0 ]
 
+# Each proof runs in its own folder, ABC needs a writable TMPDIR
+formal_cmd = (cd formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
+               sby -f -d ../build/formal/$(1) $(1).sby)
+
 elab_cmd = $(ELAB_CMD) $(foreach p,$(PARAMS_$(1)),$(call ELAB_PARAM,$(p))) \
              > build/elab/$(1).out 2>&1 && \
            ! $(call ELAB_FINDINGS,build/elab/$(1).out)
@@ -84,6 +136,37 @@ check = log=build/$(1)/$(2).log; \
         fi;
 
 summary = echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+# A step whose input is missing fails like any other, so nothing is skipped
+pnr_step = start=$$SECONDS; log=$(PNR_DIR)/$(1).log; \
+           if { $(2); } > $$log 2>&1; then \
+             echo "PASS     pnr $(1) ($$((SECONDS - start)) s)"; passed=$$((passed + 1)); \
+           else \
+             tail -20 $$log; echo "FAIL     pnr $(1) (see $$log)"; \
+             failed=$$((failed + 1)); \
+           fi;
+
+# Every net routed, no router violation, no negative slack at either corner
+signoff_cmd = cat $(SIGNOFF) && awk ' \
+                $$1 == "routed"         { routed = ($$2 == "yes") } \
+                $$1 == "drc_violations" { clean = ($$2 == "0") } \
+                $$1 ~ /_slack_/         { slacks++; if ($$2 !~ /^[0-9.]+$$/) negative++ } \
+                END { exit !(routed && clean && slacks == 4 && !negative) }' $(SIGNOFF)
+
+# The netlist has no parameters, so its top is renamed and the shell in
+# dv/gate takes its place under the testbenches
+gate_netlist = sed 's/^module $(TOP)\b/module $(TOP)_netlist/' $(1) \
+                 > $(PNR_DIR)/gate/$(2).v && \
+               grep -q '^module $(TOP)_netlist' $(PNR_DIR)/gate/$(2).v
+
+gate_smoke = $(call gate_netlist,$(1),$(2)) && \
+             $(call GATE_SIM,$(PNR_DIR)/gate/$(2).v,-f dv/top.f $(BENCH_C_top),tb_top, \
+               +TEST=smoke +SEED=1) && \
+             grep -q '^RESULT PASS' $(PNR_DIR)/gate_smoke_$(2).log
+
+gate_reset = $(call gate_netlist,$(1),$(2)) && \
+             $(call GATE_SIM,$(PNR_DIR)/gate/$(2).v,$(RAM_MODEL) dv/gate/tb_gate.sv,tb_gate,) && \
+             grep -q '^RESULT PASS' $(PNR_DIR)/gate_reset_$(2).log
 
 lint:
 	@mkdir -p build/lint; passed=0; failed=0; \
@@ -105,12 +188,44 @@ mutants:
 	  --enabled dv/mutants/enabled_units --out build/mutants --jobs $(JOBS) \
 	  -- $(REGRESS_ARGS)
 
+coverage:
+	@dv/bin/coverage $(COVERAGE_ARGS)
+
+formal:
+	@mkdir -p build/formal; passed=0; failed=0; \
+	$(foreach p,$(FORMAL_PROOFS),$(call check,formal,$(p),$(call formal_cmd,$(p)))) \
+	$(summary)
+
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow folder"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
 	@$(SYNTH_CMD) > $(SYNTH_DIR)/synth.log 2>&1 || \
 	  { tail -40 $(SYNTH_DIR)/synth.log; echo "synthesis failed, see $(SYNTH_DIR)/synth.log"; exit 1; }
 	@cat $(SYNTH_DIR)/summary.txt
+
+# Outside CI: synthesis, layout to a routed design, sign-off figures,
+# equivalence of the routed netlist and gate-level runs, for every build
+pnr:
+	@status=0; \
+	for build in $(PNR_BUILDS); do \
+	  $(MAKE) --no-print-directory pnr-build PNR_BUILD=$$build || status=1; \
+	done; \
+	exit $$status
+
+pnr-build:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow folder"; exit 1; }
+	@rm -rf $(PNR_DIR); mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/gate; passed=0; failed=0; \
+	echo "build $(PNR_BUILD) $(PARAMS_$(PNR_BUILD))"; \
+	$(call pnr_step,synth,$(PNR_SYNTH_CMD) && cat $(PNR_DIR)/synth/summary.txt) \
+	$(call pnr_step,layout,$(LAYOUT_CMD)) \
+	$(call pnr_step,signoff,$(signoff_cmd)) \
+	$(call pnr_step,equiv,$(EQUIV_CMD)) \
+	$(call pnr_step,gate_smoke_synth,$(call gate_smoke,$(PNR_NETLIST),synth)) \
+	$(call pnr_step,gate_reset_synth,$(call gate_reset,$(PNR_NETLIST),synth)) \
+	$(call pnr_step,gate_smoke_routed,$(call gate_smoke,$(LAYOUT_RESULTS)/6_final.v,routed)) \
+	$(call pnr_step,gate_reset_routed,$(call gate_reset,$(LAYOUT_RESULTS)/6_final.v,routed)) \
+	test -f $(SIGNOFF) && cat $(SIGNOFF); \
+	$(summary)
 
 clean:
 	rm -rf build

@@ -1,0 +1,209 @@
+=====================================
+Flatworm-RCS Verification Plan
+=====================================
+
+1 Environment
+=============
+
+Flatworm-RCS is verified in three SystemVerilog testbenches. Each one drives
+the design from a C reference model over DPI-C, written from the Flatworm-RCS
+Interface Specification, and compares every output it checks against that
+model cycle by cycle. Expected values never come from the design. A run ends
+with one line ``RESULT PASS`` or ``RESULT FAIL`` and the reason, and a failed
+assertion fails the run.
+
+The testbenches are listed in the following table.
+
+.. table:: Testbenches
+
+   ========= ========== ================================ =========================
+   Bench     Top        Design under test                Reference model
+   ========= ========== ================================ =========================
+   top       tb_top     ``fw_rcs_top``, one device       ``dv/model/fw_model.c``
+   csync     tb_csync   ``fw_csync`` against a virtual   ``dv/model/fw_chain_model.c``
+                        master and chain wire model
+   chain     tb_chain   2 to 8 ``fw_rcs_top`` devices    ``dv/model/fw_chain_model.c``
+                        on a modeled cascade chain
+   ========= ========== ================================ =========================
+
+Every line of a test list (``dv/tests/top.list``, ``csync.list`` and
+``chain.list``) names a test, a build and a seed. The builds are the large and
+small parameter sets of the Flatworm-RCS Interface Specification, section 1.1.
+The seed is passed as ``+SEED`` and sets every random choice of the test, so a
+line always replays the same run.
+
+2 Tests
+=======
+
+2.1 Top Level
+-------------
+
+The top-level tests drive APB, the trigger, the power acknowledges and the
+cascade PHY of a single device. A scoreboard checks every FCW word,
+transmitter, receiver and ADC edge, interrupt and register read. The tests of
+``top.list`` are listed in the following table.
+
+.. table:: Top-level tests
+
+   ==================== ============================================================
+   Test                 Purpose
+   ==================== ============================================================
+   smoke                Reset values, register and table access, one short frame
+   apb_errors           Reserved addresses, protection, strobes and PSLVERR
+   fcw_exact            Bit-exact frequency words over random profiles and tables
+   b2b_1000             1,000 chirps with 2 us idle and a profile change on every
+                        chirp, no late event
+   phases_alt           Transmitter phases and BPM over alternating table entries
+   mid_frame_write      Shadow and profile writes while a frame runs, active frame
+                        unchanged
+   commit_busy          COMMIT while a frame is pending or running, refused writes
+                        up to the swap
+   commit_idle          COMMIT and swap with no frame pending
+   mirror_swap          Table bank mirroring across a swap
+   commit_rules         Each commit rule violated in turn, recorded rule and index
+   sched_struct         Sub-frames, bursts, repeats, STOP and ABORT, pending frame
+                        cancelled
+   period_latency       Periodic runs with FS_LATENCY off the tick grid
+   irq                  Interrupt enable, status and clear
+   irq_all              Every interrupt source, raw and enabled
+   counters             Frame, late and overrun counters
+   reset_mid            Reset in mid-frame and an access in the first cycle after it
+   reset_each           Reset in each state of the block, then normal operation
+   random               Random configurations, runs and shadow writes
+   pwr_b2b_release      Domains released and woken between back-to-back chirps
+   pwr_slow_ack         Late acknowledge, TX chirp reported late
+   pwr_skip_tx          TX woken in time across chirps without transmitters
+   pwr_trigger_waking   Trigger while domains are still waking
+   pwr_ack_missing      Missing acknowledge and the ACK_TIMEOUT error
+   pwr_k_rule           Release rule at the HOLD_MIN boundary
+   pwr_random           Random latencies and chirp sequences
+   deep_idle            Deep idle entry and exit between periodic frames
+   time_read            TIME_LO, TIME_HI and TIME_FRAC reads and the 32-bit carry
+   time_align           Time load and alignment to the frame-start strobe
+   ts_frames            Timestamp pushes and pops while frames run
+   ts_overflow          Timestamp FIFO full, overflow flag and interrupt
+   ==================== ============================================================
+
+2.2 Cascade Synchronizer
+------------------------
+
+The csync tests place ``fw_csync`` between a virtual master and the chain
+wire model (per-hop delay, 30 ps rms jitter, asymmetry). They check every
+launch, the estimates PHI and D, the error flags and the frame-start strobe
+and code. The tests of ``csync.list`` are listed in the following table.
+
+.. table:: Cascade synchronizer tests
+
+   ==================== ============================================================
+   Test                 Purpose
+   ==================== ============================================================
+   csync_exact          Slave rounds and frame start without jitter
+   csync_estimate       Slave rounds and frame start with jitter
+   csync_wrap           Readings on both sides of a clock edge, upstream and echo
+   csync_lost_probe     Upstream probe missing, estimate kept, CSYNC_ERROR
+   csync_dup_probe      Upstream probe duplicated, estimate kept, CSYNC_ERROR
+   csync_malformed      Malformed symbol during and after a round
+   csync_long_pulse     Pulse longer than any symbol
+   csync_fs_round       Frame start in the middle of a round aborts it
+   csync_phi_edge       PHI just below a whole cycle
+   csync_gated          Round clock gated outside rounds
+   csync_master         Master requests, overrun, rounds and FS launches
+   csync_master_hold    Master holding a frame request until the round ends
+   csync_single         Single device ignores rounds and the upstream wire
+   csync_last           LAST slave launches nothing and keeps the round timing
+   csync_master_last    LAST master
+   csync_auto_round     Rounds started automatically at frame end
+   ==================== ============================================================
+
+2.3 Chain
+---------
+
+The chain tests connect full devices through the chain model and check that
+every device's frame start lands within 250 ps of the master's. The tests of
+``chain.list`` are listed in the following table.
+
+.. table:: Chain tests
+
+   ==================== ============================================================
+   Test                 Purpose
+   ==================== ============================================================
+   chain2               Two devices, small and large builds
+   chain4               Four devices
+   chain8               Eight devices, the largest chain
+   chain8_asym          Eight devices with forward-to-return asymmetry
+   chain_wrap           Hop delays within one sampler bin of a whole cycle
+   chain_phi_edge       PHI just below a whole cycle on a chained device
+   chain_top4           Four large builds chained at the top level, with traffic
+   chain_time           Time base alignment across the chain
+   chain_deep_idle      Deep idle and wake on every device of a chain
+   ==================== ============================================================
+
+3 Coverage
+==========
+
+3.1 Line and Branch Coverage
+----------------------------
+
+Line and branch coverage is measured with Verilator. ``make coverage`` builds
+each testbench once for each build that its list uses, runs every line of the
+three lists, merges the data and writes ``build/coverage/summary.txt``, with
+the uncovered points in ``build/coverage/uncovered.txt`` and annotated
+sources in ``build/coverage/annotated``. A run that fails or does not build
+fails the target.
+
+Only files under ``rtl/`` are counted, one unit per file prefix (``fw_cfg*``
+is the configuration unit, ``rtl/lib`` the wrappers). Code between
+```ifndef SYNTHESIS`` and its ```endif`` holds only assertions and is not
+counted. Every other exclusion is a line of ``lint/coverage_waivers`` with its
+reason. A waiver that no longer matches a coverage point fails the target.
+
+The targets are listed in the following table.
+
+.. table:: Coverage targets
+
+   ============= ======
+   Metric        Target
+   ============= ======
+   RTL lines     90%
+   RTL branches  90%
+   Cover points  Every point hit at least once
+   ============= ======
+
+3.2 Cover Points
+----------------
+
+The cover points are SVA ``cover property`` statements in
+``dv/tb/fw_tb_cover.sv``, bound into ``fw_rcs_top`` and ``fw_csync_round`` in
+every testbench through ``dv/cover.f``. The simulator regression does not read
+that file. Each point is counted over all instances and runs. The cover
+points are listed in the following table.
+
+.. table:: Cover points
+
+   ======================== ============== ==================================================
+   Point                    Scope          Hit when
+   ======================== ============== ==================================================
+   cp_active_profile_write  fw_rcs_top     APB write to the profile of the chirp in play
+                                           while a frame runs
+   cp_profile_change_b2b    fw_rcs_top     A chirp descriptor whose profile differs from that
+                                           of the previous chirp in the same frame
+   cp_trigger_waking        fw_rcs_top     Synchronized trigger while a requested domain is
+                                           not yet settled
+   cp_trigger_overrun       fw_rcs_top     Start request refused while a frame is pending or
+                                           running
+   cp_abort_pending         fw_rcs_top     ABORT while a frame start is pending
+   cp_abort_running         fw_rcs_top     ABORT while a frame runs
+   cp_stop_running          fw_rcs_top     STOP while a frame runs
+   cp_late_event            fw_rcs_top     Any late event
+   cp_pwr_timeout           fw_rcs_top     Power acknowledge timeout
+   cp_deep_idle_exit        fw_rcs_top     Deep idle left
+   cp_ts_overflow           fw_rcs_top     Timestamp FIFO overflow
+   cp_chain_top4            fw_rcs_top     Frame strobe at chain position 3 of a large build
+   cp_up_probe_lost         fw_csync_round Upstream probe in the slot after the expected one
+   cp_up_probe_dup          fw_csync_round Upstream probe in the slot before the expected one
+   cp_echo_lost             fw_csync_round Echo window closed with no echo probe
+   cp_echo_dup              fw_csync_round Second echo probe in one window
+   cp_round_error           fw_csync_round Round end with an error
+   cp_up_reading_wrap       fw_csync_round Error-free round whose upstream readings lie
+                                           within 1/8 cycle on both sides of a clock edge
+   ======================== ============== ==================================================

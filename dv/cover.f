@@ -1,0 +1,1 @@
+dv/tb/fw_tb_cover.sv
