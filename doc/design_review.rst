@@ -1,0 +1,68 @@
+==========================
+Flatworm-RCS Design Review
+==========================
+
+1 Findings
+==========
+
+The architecture plan was reviewed before design work by working concrete
+cases through it: operations that meet on the same state, full queues,
+errors and resets in mid-operation, and a recomputation of its budgets. A
+second pass over the plan added cases R-10 to R-15. Each finding is listed in
+the following table with the failing case, its severity, the fix now in the
+design and the test or run that covers it. Test names are those of the
+regression lists (bench, test).
+
+.. table:: Review findings
+
+   ===== ===================================================== ======== ============================================== ===============================
+   ID    Failing case                                          Severity Fix                                            Covered by
+   ===== ===================================================== ======== ============================================== ===============================
+   R-1   TX0 alternates profiles with PH_INC 1 and 2. A        High     Phase formed as PH_INIT + (m mod 64) x PH_INC  top phases_alt
+         running sum of increments gives phases 0, 2, 3, 5              with a 6 x 6 product truncated to 6 bits
+         where the formula gives 0, 2, 2, 6
+   R-2   PHI = 509/512 rounds to a code of 64, which wraps to  High     Start instant formed as one fixed-point value; csync csync_phi_edge,
+         code 0 in the same strobe cycle, so the frame starts           strobe cycle and code taken from the rounded   chain chain_phi_edge
+         1657 ps early                                                  value, so 64/64 is code 0 one cycle later
+   R-3   A slave with code 20 loads TIME_LOAD with fraction    High     Load TIME_LOAD - 1 with fraction 64 - code for chain chain_time
+         44 at its strobe edge, 20/64 cycle before the                  a nonzero code, TIME_LOAD with fraction 0 for
+         frame-start instant, and reads one cycle ahead                 code 0
+   R-4   A slave in deep idle has its symbol receiver gated,   High     The receive and frame-start path is never      chain chain_deep_idle
+         loses the first FS edge and misses the frame                   gated; only probe and round logic is
+   R-5   TX released between 2 us chirps and re-requested      High     Request rises WAKE_LAT + 3 cycles before use   top pwr_b2b_release
+         exactly WAKE_LAT before use; the synchronized
+         acknowledge arrives 2 cycles late and 1,000 TX
+         enables are suppressed
+   R-6   A register-only commit is swapped in at a short       High     A swap is taken only with the mirror idle      top mirror_swap
+         frame while the mirror has copied 300 of 512 entries,
+         so the frame plays stale entries
+   R-7   COMMIT in cycle c, check reads profile 5, an APB      High     Shadowed writes refused with PSLVERR from      top commit_busy
+         write to profile 5 in c + 1 is accepted and an                 COMMIT until swap or failure
+         unchecked IDLE of 2 ticks goes active
+   R-8   Jitter of 30 ps against a 208 ps bin makes a swept    High     Both edges of every probe timed (128 samples)  chain chain8_asym,
+         reading flip between two bins (59 ps rms). With 64             and a centred sub-tap dither; worst case       chain chain8, chain4
+         single-edge samples the 8-device worst case is 257             about 236 ps
+         ps, over the 250 ps target
+   R-9   Samples in eighths summed and shifted right by six    High     Samples in 1/512 cycle, rounded mean           csync csync_exact, csync_estimate, csync_wrap
+         give a truncated mean in 208 ps steps, losing up to            (sum + 64) >> 7, PHI in 1/512, D in 1/1024
+         26 ps per hop
+   R-10  TX released with WAKE_LAT 300 and HOLD_MIN 50, and    High     A request rises only after the synchronized    top pwr_slow_ack
+         re-requested while a slow controller still holds the           acknowledge has fallen; the release gap
+         old acknowledge; TX counts as settled at once and              includes OFF_LAT
+         the acknowledge falls mid-chirp
+   R-11  Table writes made after a passing COMMIT reach the    High     Table writes refused with PSLVERR while        top commit_busy
+         shadow bank before the swap, so the frame plays a              COMMIT_BUSY is set
+         mix of two tables
+   R-12  Position, FS_LATENCY and start sources committed      High     A swap is taken as soon as the check passes    top commit_idle
+         after reset stay pending until a frame starts, so              when no frame runs or is pending
+         the first frame uses reset values or never starts
+   R-13  A chip whose transmitters skip two chirps sees its    High     A look-ahead cursor in the scheduler feeds the top pwr_skip_tx
+         next TX use only when it is 603 cycles too late to             power sequencer each domain's next use
+         wake a 15 us domain
+   R-14  FS_LATENCY 300 with a PLL WAKE_LAT of 6000 passes     High     Commit rule 8 requires FS_LATENCY to cover     top commit_idle, commit_rules
+         the check, and chirp 0 starts thousands of cycles              32 x POSITION + 64 + the longest wake lead
+         before the PLL settles
+   R-15  A return slope in 2^-16 units covers at most 19.7     Medium   Return slope in whole FCW units per tick       top b2b_1000, fcw_exact
+         million codes in a 2 us idle, less than one normal
+         ramp, so every chirp is late
+   ===== ===================================================== ======== ============================================== ===============================
