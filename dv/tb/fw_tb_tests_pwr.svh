@@ -346,6 +346,15 @@ endtask
 // TX wakes for 15 us, longer than two chirps, so its request rises while the
 // two chirps without transmitters play.
 task automatic test_pwr_skip_tx();
+  skip_tx(20);
+endtask
+
+// A HOLD_MIN far above OFF_LAT, so the look-ahead must also cover the hold
+task automatic test_pwr_skip_tx_hold();
+  skip_tx(2000);
+endtask
+
+task automatic skip_tx(input int hold);
   timing_s  t;
   profile_s x;
   longint   releases;
@@ -366,7 +375,7 @@ task automatic test_pwr_skip_tx();
   pwr_latency(DOM_TX, 9000, 100);
   pwr_latency(DOM_RX, 300, 100);
   pwr_latency(DOM_ADC, 250, 100);
-  pwr_hold(20, 16'hFFFF);
+  pwr_hold(hold, 16'hFFFF);
   wr(REG_FS_LATENCY, pwr_fs_latency(0));
   commit_wait();
 
@@ -713,6 +722,7 @@ task automatic run_test_pwr(input string name, output bit found);
     "pwr_b2b_release":    test_pwr_b2b_release();
     "pwr_slow_ack":       test_pwr_slow_ack();
     "pwr_skip_tx":        test_pwr_skip_tx();
+    "pwr_skip_tx_hold":   test_pwr_skip_tx_hold();
     "pwr_trigger_waking": test_pwr_trigger_waking();
     "pwr_ack_missing":    test_pwr_ack_missing();
     "pwr_k_rule":         test_pwr_k_rule();
