@@ -1,8 +1,8 @@
 # ============================================================================
-# flow.mk : simulator, elaboration and synthesis commands
+# flow.mk : simulator, synthesis, layout and equivalence commands
 # ============================================================================
 
-FLOW_TOOLS      = poppy gatesyn
+FLOW_TOOLS      = poppy gatesyn laypnr eqcheck
 
 # ============================================================================
 # Simulation
@@ -38,15 +38,73 @@ ASAP7_SS_LIBS   = $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 
+SYNTH_LIBS      = $(ASAP7_SS_LIBS) $(ASAP7_LIB_DIR)/$(RAM_MACRO).lib
+SYNTH_DEFINES   = FW_ASIC_CELLS
+
 SYNTH_ENV       = TMPDIR=/tmp \
                   SYNTH_TOP=$(TOP) \
                   SYNTH_FILE_LIST=$(RTL_F) \
                   SYNTH_SDC=$(SDC) \
-                  SYNTH_LIBS="$(ASAP7_SS_LIBS) $(ASAP7_LIB_DIR)/$(RAM_MACRO).lib" \
+                  SYNTH_LIBS="$(SYNTH_LIBS)" \
                   SYNTH_DONT_USE="*x1p*_ASAP7* *xp*_ASAP7* SDF*" \
-                  SYNTH_DEFINES="FW_ASIC_CELLS" \
-                  SYNTH_MACRO="$(RAM_MACRO)" \
-                  SYNTH_THREADS=$(JOBS) \
-                  SYNTH_OUT=$(SYNTH_DIR)
-SYNTH_CMD       = $(SYNTH_ENV) gatesyn --run-record $(SYNTH_DIR)/run.json \
-                  tools/synth.tcl
+                  SYNTH_DEFINES="$(SYNTH_DEFINES)" \
+                  SYNTH_MACRO="$(RAM_MACRO)"
+SYNTH_CMD       = $(SYNTH_ENV) SYNTH_THREADS=$(JOBS) SYNTH_OUT=$(SYNTH_DIR) \
+                  gatesyn --run-record $(SYNTH_DIR)/run.json tools/synth.tcl
+
+# ============================================================================
+# Synthesis for layout
+# ============================================================================
+
+# The stages go where the equivalence check looks for its hints
+PNR_SYNTH_CMD   = $(SYNTH_ENV) SYNTH_THREADS=$(PNR_CORES) \
+                  SYNTH_OUT=$(PNR_DIR)/synth \
+                  SYNTH_PARAMS="$(PARAMS_$(PNR_BUILD))" \
+                  SYNTH_STAGES=$(PNR_DIR)/equiv/in/stages \
+                  gatesyn --run-record $(PNR_DIR)/synth/run.json tools/synth.tcl
+PNR_NETLIST     = $(PNR_DIR)/synth/$(TOP).v
+
+# ============================================================================
+# Layout
+# ============================================================================
+
+LAYOUT_CMD      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                  DESIGN_CONFIG=$(abspath syn/config.mk) \
+                  WORK_HOME=$(abspath $(PNR_DIR)/layout) \
+                  FLOW_VARIANT=$(PNR_BUILD) \
+                  OPENROAD_EXE=$(shell command -v laypnr) \
+                  SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
+                  NUM_CORES=$(PNR_CORES) \
+                  finish
+
+# ============================================================================
+# Equivalence
+# ============================================================================
+
+# Twenty minutes is far above the half minute that each build takes
+EQUIV_CMD       = EQUIV_DIR=$(PNR_DIR)/equiv \
+                  EQUIV_TOP=$(TOP) \
+                  EQUIV_FILE_LIST=$(RTL_F) \
+                  EQUIV_NETLIST=$(LAYOUT_RESULTS)/6_final.v \
+                  EQUIV_LIBS="$(SYNTH_LIBS)" \
+                  EQUIV_DEFINES="$(SYNTH_DEFINES)" \
+                  EQUIV_PARAMS="$(PARAMS_$(PNR_BUILD))" \
+                  EQUIV_CLOCK=i_clk \
+                  EQUIV_WALL=1200 \
+                  EQUIV_THREADS=$(PNR_CORES) \
+                  tools/equiv.sh
+
+# ============================================================================
+# Gate-level simulation
+# ============================================================================
+
+# Functional cell models, timing checks off. The typical-corner models are
+# the only Verilog views that the platform ships.
+ASAP7_CELL_DIR  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_CELLS     = $(wildcard $(ASAP7_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) \
+                  $(ASAP7_CELL_DIR)/empty.v
+
+# $(1) netlist with its top renamed, $(2) testbench sources, $(3) top, $(4) plusargs
+GATE_SIM        = poppy sim --threads 1 -nospecify rtl/fw_pkg.sv $(1) $(ASAP7_CELLS) \
+                  dv/gate/fw_rcs_top_gates.sv $(2) --top $(3) \
+                  $(foreach p,$(PARAMS_$(PNR_BUILD)),-G $(p)) --seed 1 $(4)

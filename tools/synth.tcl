@@ -14,6 +14,13 @@ proc setting {name} {
   return $::env($name)
 }
 
+proc optional_setting {name} {
+  if {![info exists ::env($name)]} {
+    return ""
+  }
+  return $::env($name)
+}
+
 set top       [setting SYNTH_TOP]
 set file_list [setting SYNTH_FILE_LIST]
 set sdc_file  [setting SYNTH_SDC]
@@ -23,6 +30,8 @@ set defines   [setting SYNTH_DEFINES]
 set out_dir   [setting SYNTH_OUT]
 set threads   [setting SYNTH_THREADS]
 set macro     [setting SYNTH_MACRO]
+set params    [optional_setting SYNTH_PARAMS]
+set stages    [optional_setting SYNTH_STAGES]
 
 # ============================================================================
 # Libraries
@@ -54,7 +63,12 @@ foreach define $defines {
   lappend define_args -define $define
 }
 
-read_rtl -top $top {*}$define_args {*}$sources
+set param_args {}
+foreach param $params {
+  lappend param_args -parameter $param
+}
+
+read_rtl -top $top {*}$define_args {*}$param_args {*}$sources
 
 set_design_rules -same_polarity
 set_reset_inputs i_rst_n
@@ -66,7 +80,12 @@ read_sdc $sdc_file
 # Build and reports
 # ============================================================================
 
-synthesize
+# The stages guide the equivalence check and leave the netlist unchanged
+if {$stages ne ""} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 
 file mkdir $out_dir
 write_netlist $out_dir/$top.v
