@@ -48,4 +48,5 @@ export PLACE_DENSITY    = 0.55
 # Hooks
 # ============================================================================
 
-export PRE_CTS_TCL      = $(FW_ROOT)/syn/reset_timing.tcl
+export PRE_CTS_TCL           = $(FW_ROOT)/syn/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(FW_ROOT)/syn/signoff.tcl
