@@ -1,3 +1,7 @@
+// ============================================================================
+// formal_binds.f : property files bound into the top-level runs
+// ============================================================================
+
 formal/fw_fifo_props.sv
 formal/fw_cfg_table_props.sv
 formal/fw_cfg_props.sv

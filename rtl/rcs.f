@@ -1,3 +1,7 @@
+// ============================================================================
+// rcs.f : RTL file list of the chirp sequencer
+// ============================================================================
+
 rtl/fw_pkg.sv
 rtl/lib/fw_sync.sv
 rtl/lib/fw_clkgate.sv
