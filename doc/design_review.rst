@@ -56,7 +56,7 @@ regression lists (bench, test).
    R-12  Position, FS_LATENCY and start sources committed      High     A swap is taken as soon as the check passes    top commit_idle
          after reset stay pending until a frame starts, so              when no frame runs or is pending
          the first frame uses reset values or never starts
-   R-13  A chip whose transmitters skip two chirps sees its    High     A look-ahead cursor in the scheduler feeds the top pwr_skip_tx
+   R-13  A chip whose transmitters skip two chirps sees its    High     A look-ahead cursor in the scheduler feeds the top pwr_skip_tx, pwr_skip_tx_hold
          next TX use only when it is 603 cycles too late to             power sequencer each domain's next use
          wake a 15 us domain
    R-14  FS_LATENCY 300 with a PLL WAKE_LAT of 6000 passes     High     Commit rule 8 requires FS_LATENCY to cover     top commit_idle, commit_rules
