@@ -136,14 +136,15 @@ module fw_csync_fs
       notice_r <= accept_local || snap_valid_r;
       strobe_r <= armed_r && !i_flush && (i_now == target_r);
 
-      // An abort cancels a pending frame start
-      if (i_flush) begin
-        armed_r <= 1'b0;
-      end else if (accept_local) begin
+      // An abort cancels a pending frame start. A local request in the flush
+      // cycle comes after the abort, so it is kept.
+      if (accept_local) begin
         armed_r     <= 1'b1;
         lead_r      <= FT_W'(FS_GUARD) + FT_W'(i_cfg.fs_latency) - 1'b1;
         target_r    <= local_target;
         code_next_r <= '0;
+      end else if (i_flush) begin
+        armed_r <= 1'b0;
       end else if (snap_valid_r) begin
         armed_r     <= 1'b1;
         lead_r      <= FT_W'(slave_lead);
