@@ -14,6 +14,11 @@ SIM_RUN         = poppy sim --threads 1 {sources} --top {top} {params} \
 SIM_PARAM       = -G {name}={value}
 SIM_BUILD_ERROR = ^refused
 
+# One run with a VCD of the design, arrays included: $(1) sources, options
+# and plusargs, $(2) top, $(3) seed. SIM_VCD_PARAM gives one NAME=VALUE.
+SIM_VCD         = poppy sim --threads 1 $(1) --top $(2) --seed $(3) +vcd_arrays
+SIM_VCD_PARAM   = -G $(1)
+
 # ============================================================================
 # Elaboration check
 # ============================================================================
