@@ -75,19 +75,34 @@ COV_BUILD        = verilator --binary --timing --timescale 1ps/1fs --assert \
                      -j {jobs} -CFLAGS '{cflags}' {sources} -f dv/cover.f
 COV_PARAM        = -G{name}={value}
 
-# The top-level tests become one coroutine of about 25 MB of C++, which gcc
-# takes over ten minutes to optimize and about one minute to compile at -O0
-COV_CFLAGS_top   := -O0
+COV_CFLAGS_top   := -O1
 COV_CFLAGS_csync := -O1
 COV_CFLAGS_chain := -O1
 
+# The top-level tests are built one group at a time, because all of them in
+# one model give a coroutine that the C++ compiler takes many minutes over.
+# Each dispatch task run_test_<group> names a group and its tests.
+COV_GROUPS_top   := dv/tb/fw_tb_tests.svh dv/tb/fw_tb_tests_pwr.svh \
+                    dv/tb/fw_tb_tests_time.svh dv/tb/fw_tb_tests_cover.svh
+COV_DEFINE       = +define+FW_TB_GROUP_{group}
+
 COVERAGE_ARGS    = $(foreach b,$(BENCHES),--bench $(b) $(BENCH_TOP_$(b)) \
                      dv/tests/$(b).list '$(call bench_sources,$(b))' \
-                     --cflags '$(b)=$(COV_CFLAGS_$(b))') \
+                     --cflags '$(b)=$(COV_CFLAGS_$(b))' \
+                     $(if $(COV_GROUPS_$(b)),--groups $(b) '$(COV_GROUPS_$(b))')) \
                    $(foreach b,$(BUILDS),--build $(b) '$(PARAMS_$(b))') \
                    --compile='$(COV_BUILD)' --param='$(COV_PARAM)' \
-                   --waivers lint/coverage_waivers --out $(COV_DIR) \
+                   --define='$(COV_DEFINE)' \
+                   --waivers lint/coverage_waivers --known dv/tests/known_issues.list \
+                   --out $(COV_DIR) \
                    --jobs $(JOBS) --timeout $(RUN_TIMEOUT)
+
+# ============================================================================
+# Deep-idle toggle rate
+# ============================================================================
+
+IDLE_SEED       := 32
+TOGGLE_DIR      := build/toggle
 
 # ============================================================================
 # Formal proofs
@@ -99,9 +114,9 @@ FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
 # Targets
 # ============================================================================
 
-TOOLS        := verilator verilator_coverage slang python3 shuf $(FLOW_TOOLS)
+TOOLS        := verilator verilator_coverage slang sby yosys python3 shuf $(FLOW_TOOLS)
 
-.PHONY: all check-tools lint test elab mutants coverage formal synth pnr pnr-build clean
+.PHONY: all check-tools lint test elab mutants coverage formal idle synth pnr pnr-build clean
 
 all: lint test elab mutants
 
@@ -122,6 +137,14 @@ lint_cmd = verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt \
 # Each proof runs in its own folder, ABC needs a writable TMPDIR
 formal_cmd = (cd formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
                sby -f -d ../build/formal/$(1) $(1).sby)
+
+# The deep_idle test dumps a window of quiet deep idle, whose flop toggle
+# share must stay under 2%
+idle_cmd = $(call SIM_VCD,-f $(RTL_F) -f dv/top.f $(BENCH_C_top) \
+             $(foreach p,$(PARAMS_$(1)),$(call SIM_VCD_PARAM,$(p))) \
+             +TEST=deep_idle +SEED=$(IDLE_SEED) +VCD=$(TOGGLE_DIR)/$(1).vcd,tb_top,$(IDLE_SEED)) && \
+           grep -q '^RESULT PASS' build/idle/$(1).log && \
+           dv/bin/toggle_rate $(TOGGLE_DIR)/$(1).vcd
 
 elab_cmd = $(ELAB_CMD) $(foreach p,$(PARAMS_$(1)),$(call ELAB_PARAM,$(p))) \
              > build/elab/$(1).out 2>&1 && \
@@ -190,6 +213,12 @@ mutants:
 
 coverage:
 	@dv/bin/coverage $(COVERAGE_ARGS)
+
+idle:
+	@mkdir -p build/idle $(TOGGLE_DIR); passed=0; failed=0; \
+	$(foreach b,$(BUILDS),$(call check,idle,$(b),$(call idle_cmd,$(b))) \
+	  grep -h '^METRIC deep_idle_toggle' build/idle/$(b).log;) \
+	$(summary)
 
 formal:
 	@mkdir -p build/formal; passed=0; failed=0; \

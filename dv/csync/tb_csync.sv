@@ -479,6 +479,22 @@ module tb_csync
   int     launch_code = 0;
   bit     level_last = 1'b0;
 
+  // Echo faults, applied to the probe of one slot in one round
+  fault_e echo_fault = FAULT_NONE;
+  int     echo_fault_slot = 0;
+  int     echo_fault_round = 0;
+  bit     echo_drop = 1'b0;
+
+  // A second echo PROBE follows the true one by four cycles, which stays in
+  // the slot's echo window only while the round trip is short
+  function automatic void echo_duplicate(longint at_cycle, int code);
+    real arrival_ps;
+    arrival_ps = edge_time(at_cycle) + PHY_TX_LAT * CYCLE_PS + code * CODE_PS + dn_hop.forward_ps +
+        PHY_LOOP_PS + 4.0 * CYCLE_PS;
+    dn_hop.echo.drive(arrival_ps, 1'b1);
+    dn_hop.echo.drive(arrival_ps + real'(PROBE_WIDTH) * CYCLE_PS, 1'b0);
+  endfunction
+
   // Outputs of cycle c are read once the flops of edge c settled
   always @(posedge clk) begin
     longint  at_cycle;
@@ -486,7 +502,17 @@ module tb_csync
     at_cycle = cycle;
     #1;
     report_cycle = at_cycle;
-    dn_hop.launch(edge_time(at_cycle), dn_level, int'(dn_code));
+
+    // A lost echo is made by keeping the probe off the down wire
+    if (rst_n && dn_level && !level_last) begin
+      echo_drop = 1'b0;
+      if (echo_fault != FAULT_NONE && rounds_done == echo_fault_round &&
+          expect_launches.size() > 0 && expect_launches[0].slot == echo_fault_slot) begin
+        if (echo_fault == FAULT_LOST) echo_drop = 1'b1;
+        else echo_duplicate(at_cycle, int'(dn_code));
+      end
+    end
+    dn_hop.launch(edge_time(at_cycle), dn_level && !echo_drop, int'(dn_code));
     dn_hop.set_enable(edge_time(at_cycle), echo_enable);
 
     if (rst_n && dn_level && !level_last) begin
@@ -800,6 +826,37 @@ module tb_csync
         wait_reset();
         slave_rounds(2, FAULT_DUPLICATE, rng.range(0, SLOTS - 1));
         slave_frame();
+      end
+
+      // Echo faults on the downstream side keep the previous D, on a master
+      // for even seeds and on a slave for odd ones
+      "csync_lost_echo", "csync_dup_echo": begin
+        bit master;
+        master = seed % 2 == 0;
+        setup(master, master ? 0.0 : rng.uniform_range(0.0, 512.0));
+        if (test_name == "csync_dup_echo") dn_delay_ps = rng.uniform_range(500.0, 2500.0);
+        cfg.rounds = 4'd2;
+        build_hops(JITTER_PS);
+        echo_fault       = (test_name == "csync_lost_echo") ? FAULT_LOST : FAULT_DUPLICATE;
+        echo_fault_slot  = rng.range(0, SLOTS - 1);
+        echo_fault_round = 1;
+        wait_reset();
+        if (master) begin
+          wait_cycles(20);
+          request_rounds();
+          wait_rounds();
+          wait_cycles(40);
+          request_frame();
+          while (cycle <= ref_frame_end + 4) @(posedge clk);
+        end else begin
+          slave_rounds(2, FAULT_NONE, 0);
+          slave_frame();
+        end
+        if (rounds_done != 2 || rounds_errored != 1) begin
+          note_error($sformatf(
+                     "%0d rounds, %0d with errors, expected 2 and 1", rounds_done, rounds_errored));
+        end
+        if (!ref_delay_valid) note_error("no D kept from the first round");
       end
       "csync_malformed": begin
         setup(1'b0, rng.uniform_range(0.0, 512.0));

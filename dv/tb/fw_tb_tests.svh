@@ -93,6 +93,18 @@ task automatic expect_activity(input longint min_words);
   end
 endtask
 
+task automatic wait_frame_running();
+  while (fw_model_info(
+      INFO_FRAME_FT0
+  ) < 0 || cyc < fw_model_info(
+      INFO_FRAME_FT0
+  ) + 50) begin
+    idle_cycles(1);
+  end
+endtask
+
+`ifdef FW_TB_GROUP_CHIRP
+
 // ============================================================================
 // smoke
 // ============================================================================
@@ -382,16 +394,6 @@ task automatic random_shadow_writes(input int count);
       default: addr = (rnd() % 2) ? REG_TX_TIMING : REG_ADC_CFG;
     endcase
     wr(addr, rnd());
-  end
-endtask
-
-task automatic wait_frame_running();
-  while (fw_model_info(
-      INFO_FRAME_FT0
-  ) < 0 || cyc < fw_model_info(
-      INFO_FRAME_FT0
-  ) + 50) begin
-    idle_cycles(1);
   end
 endtask
 
@@ -984,7 +986,8 @@ endtask
 // Dispatch
 // ============================================================================
 
-task automatic run_test(input string name);
+task automatic run_test_chirp(input string name, output bit found);
+  found = 1'b1;
   case (name)
     "smoke":           test_smoke();
     "apb_errors":      test_apb_errors();
@@ -1000,11 +1003,8 @@ task automatic run_test(input string name);
     "reset_mid":       test_reset_mid();
     "random":          test_random();
     "period_latency":  test_period_latency();
-    default: begin
-      bit found;
-      run_test_pwr(name, found);
-      if (!found) run_test_time(name, found);
-      if (!found) fail($sformatf("unknown test %s", name));
-    end
+    default:           found = 1'b0;
   endcase
 endtask
+
+`endif

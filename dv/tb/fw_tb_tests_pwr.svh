@@ -210,6 +210,8 @@ function automatic profile_s pwr_profile(input timing_s t, input int unsigned id
   return x;
 endfunction
 
+`ifdef FW_TB_GROUP_PWR
+
 // ============================================================================
 // pwr_b2b_release
 // ============================================================================
@@ -731,3 +733,5 @@ task automatic run_test_pwr(input string name, output bit found);
     default:              found = 1'b0;
   endcase
 endtask
+
+`endif

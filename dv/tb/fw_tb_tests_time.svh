@@ -226,6 +226,8 @@ task automatic check_ts_regs();
   check_reg(REG_TS_INFO);
 endtask
 
+`ifdef FW_TB_GROUP_TIME
+
 // ============================================================================
 // time_read
 // ============================================================================
@@ -1258,3 +1260,5 @@ task automatic run_test_time(input string name, output bit found);
   endcase
   if (found && fw_ts_info(TS_INFO_ERRORS) != 0) fail("timestamp model reported errors");
 endtask
+
+`endif

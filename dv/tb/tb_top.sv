@@ -139,24 +139,37 @@ module tb_top
   initial clk = 1'b0;
   always #(HALF_PERIOD) clk = ~clk;
 
-  string                    test_name;
-  int unsigned              seed;
-  longint                   cyc;  // cycle since reset release, -1 in reset
-  longint                   total_cycles;
-  longint                   watchdog_limit;
-  int                       errors;
-  string                    first_error;
-  int                       model_errors;
-  bit                       apb_owned;
-  int                       last_access;
-  bit                       apb_random;
-  bit                       rst_prev;
-  longint                   tx_rises;
-  longint                   fcw_words;
-  longint                   adc_samples;
-  longint                   frames_seen;
-  longint                   fs_cycle;
-  logic        [NUM_TX-1:0] tx_prev;
+  typedef struct {
+    bit          write;
+    int unsigned addr;
+    int unsigned wdata;
+    logic [3:0]  strb;
+    bit          start_now;
+  } apb_request_s;
+
+  string                     test_name;
+  int unsigned               seed;
+  longint                    cyc;  // cycle since reset release, -1 in reset
+  longint                    total_cycles;
+  longint                    watchdog_limit;
+  int                        errors;
+  string                     first_error;
+  int                        model_errors;
+  bit                        apb_owned;
+  int                        last_access;
+  bit                        apb_random;
+  bit                        rst_prev;
+  longint                    tx_rises;
+  longint                    fcw_words;
+  longint                    adc_samples;
+  longint                    frames_seen;
+  longint                    fs_cycle;
+  logic         [NUM_TX-1:0] tx_prev;
+  apb_request_s              apb_request;
+  int unsigned               apb_posted;
+  int unsigned               apb_served;
+  int unsigned               apb_rdata;
+  bit                        apb_err;
 
   // ==========================================================================
   // Reporting
@@ -320,9 +333,9 @@ module tb_top
     return addr >= 32'h800 && addr < 32'h1000 && (addr & 3) == 0;
   endfunction
 
-  task automatic apb_xfer(input bit write, input int unsigned addr, input int unsigned wdata,
-                          input logic [3:0] strb, output int unsigned rdata, output bit err,
-                          input bit start_now = 1'b0);
+  task automatic apb_transfer(input bit write, input int unsigned addr, input int unsigned wdata,
+                              input logic [3:0] strb, output int unsigned rdata, output bit err,
+                              input bit start_now);
     int unsigned idle;
     int          access;
     longint      first_access;
@@ -418,6 +431,35 @@ module tb_top
              ));
       end
     end
+  endtask
+
+  // Every transfer runs in this one process, and the tests hand it requests.
+  // A test calling the transfer task directly would inline its whole body at
+  // each of several hundred call sites, which Verilator can't build in time.
+  initial begin
+    apb_posted = 0;
+    apb_served = 0;
+    forever begin
+      wait (apb_posted != apb_served);
+      if (apb_posted != apb_served + 1) fail("APB transfers overlap");
+      apb_transfer(apb_request.write, apb_request.addr, apb_request.wdata, apb_request.strb,
+                   apb_rdata, apb_err, apb_request.start_now);
+      apb_served++;
+    end
+  end
+
+  task automatic apb_xfer(input bit write, input int unsigned addr, input int unsigned wdata,
+                          input logic [3:0] strb, output int unsigned rdata, output bit err,
+                          input bit start_now = 1'b0);
+    apb_request.write     = write;
+    apb_request.addr      = addr;
+    apb_request.wdata     = wdata;
+    apb_request.strb      = strb;
+    apb_request.start_now = start_now;
+    apb_posted++;
+    wait (apb_served == apb_posted);
+    rdata = apb_rdata;
+    err   = apb_err;
   endtask
 
   // ==========================================================================
@@ -621,9 +663,43 @@ module tb_top
   // Tests
   // ==========================================================================
 
+  // A build may hold one group of tests, which keeps Verilator's model small.
+  // Without a group named it holds them all.
+`ifndef FW_TB_GROUP_CHIRP
+`ifndef FW_TB_GROUP_PWR
+`ifndef FW_TB_GROUP_TIME
+`ifndef FW_TB_GROUP_COVER
+  `define FW_TB_GROUP_CHIRP
+  `define FW_TB_GROUP_PWR
+  `define FW_TB_GROUP_TIME
+  `define FW_TB_GROUP_COVER
+`endif
+`endif
+`endif
+`endif
+
   `include "fw_tb_tests.svh"
   `include "fw_tb_tests_pwr.svh"
   `include "fw_tb_tests_time.svh"
+  `include "fw_tb_tests_cover.svh"
+
+  task automatic run_test(input string name);
+    bit found;
+    found = 1'b0;
+`ifdef FW_TB_GROUP_CHIRP
+    if (!found) run_test_chirp(name, found);
+`endif
+`ifdef FW_TB_GROUP_PWR
+    if (!found) run_test_pwr(name, found);
+`endif
+`ifdef FW_TB_GROUP_TIME
+    if (!found) run_test_time(name, found);
+`endif
+`ifdef FW_TB_GROUP_COVER
+    if (!found) run_test_cover(name, found);
+`endif
+    if (!found) fail($sformatf("unknown test %s in this build", name));
+  endtask
 
   // ==========================================================================
   // Main
