@@ -522,7 +522,9 @@ neither exists. ABORT ends the run at once. Both take effect one cycle after
 the command cycle. A frame-start request accepted in the command cycle
 belongs to the run that STOP or ABORT ends, so START and STOP in one write
 play one frame and end the run, and START and ABORT in one write play
-nothing. A pending frame is cancelled and a
+nothing. Such a request starts no run: RUN_ACTIVE stays low, FRAME_STATUS
+keeps its value and RUN_END is raised only if a run was already active. A
+request accepted in the cycle after the command cycle starts a new run. A pending frame is cancelled and a
 running frame stops: from the second cycle after the command cycle
 ``o_tx_en``, ``o_rx_en``, ``o_adc_win`` and ``o_adc_sample`` are low,
 ``o_fcw_valid`` stays low and ``o_fcw`` holds its value. In the cycle after

@@ -728,17 +728,6 @@ int fw_model_step(long long cycle, unsigned int *fcw, unsigned int *phase, unsig
   *care   = FW_OUT_FCW | FW_OUT_PHASE | FW_OUT_FCW_VALID | FW_OUT_RX_EN | FW_OUT_ADC_WIN |
           FW_OUT_ADC_SAMPLE | FW_OUT_FS_STROBE | FW_OUT_IRQ | (tx_bits() << FW_OUT_TX_SHIFT);
 
-  /* stop and abort act before the swap, start after it */
-  if (m.cmd_cycle == c) {
-    if (m.cmd_bits & FW_CTRL_ABORT) do_abort(c);
-    if (m.cmd_bits & FW_CTRL_STOP) {
-      if (frame_busy() && m.abort_cycle != c) {
-        m.stop_pending = m.run_active;
-      } else {
-        end_run(c);
-      }
-    }
-  }
 
   for (int i = 0; i < overrun_queued; i++) {
     if (overrun_due[i] == c) {
@@ -763,7 +752,26 @@ int fw_model_step(long long cycle, unsigned int *fcw, unsigned int *phase, unsig
     }
   }
   if (period_request(c)) request++;
-  for (int i = 0; i < request; i++) accept_request(c);
+
+  /* A request met by ABORT in its command cycle starts no run and no frame */
+  int aborting = m.cmd_cycle == c && (m.cmd_bits & FW_CTRL_ABORT);
+  for (int i = 0; i < request; i++) {
+    if (aborting && !frame_busy()) continue;
+    accept_request(c);
+  }
+
+  /* A request accepted in the command cycle belongs to the run that STOP or
+     ABORT ends, so the commands act after the requests of their cycle */
+  if (m.cmd_cycle == c) {
+    if (m.cmd_bits & FW_CTRL_ABORT) do_abort(c);
+    if (m.cmd_bits & FW_CTRL_STOP) {
+      if (frame_busy() && m.abort_cycle != c) {
+        m.stop_pending = m.run_active;
+      } else {
+        end_run(c);
+      }
+    }
+  }
 
   /* frame start */
   if (m.pending && m.frame[m.pend_slot].ft0 == c) {
