@@ -88,7 +88,7 @@ transmitter, receiver and ADC edge, interrupt and register read. The tests of
                         r + 4 of a trigger request r, the frame cancelled while
                         pending
    abort_request_cycle  ABORT in the command cycles r - 1 and r of a trigger
-                        request r (known issue, section 2.4)
+                        request r
    ==================== ============================================================
 
 The tests are kept in four groups, one a file, and each file has its own
@@ -179,23 +179,7 @@ every device's frame start lands within 250 ps of the master's. The tests of
 A run listed in ``dv/tests/known_issues.list`` with its cause is reported as a
 known issue when it fails and is counted neither as passed nor as failed, by
 the regression and by the coverage target alike. A listed run that passes is
-reported so that its line can be removed. The open issues are listed in the
-following table.
-
-.. table:: Known issues
-
-   ==================== ===========================================================
-   Run                  Cause
-   ==================== ===========================================================
-   abort_request_cycle  ABORT in command cycle r - 1 of a trigger request r: the
-                        flush meets the request in cycle r and the frame starts
-                        without ``o_fs_strobe`` or at the wrong FT = 0, and the
-                        assertions on the frame-start lead fail. The frame must
-                        play, because the request is not in the command cycle.
-                        ABORT in command cycle r: the design plays nothing, as
-                        section 6.6 of the Flatworm-RCS Interface Specification
-                        requires, but the reference model plays the frame.
-   ==================== ===========================================================
+reported so that its line can be removed. No run is listed at present.
 
 3 Coverage
 ==========
@@ -277,8 +261,8 @@ csync_dup_echo.
 3.3 Results
 -----------
 
-The coverage of the current lists, 150 runs of which 148 pass and 2 are known
-issues, is given in the following table. Every cover point is hit.
+The coverage of the current lists, 150 runs that all pass, is given in the
+following table. Every cover point is hit.
 
 .. table:: Line and branch coverage
 
