@@ -10,6 +10,7 @@ module fw_ramp
     input  logic                    i_cen,
     input  logic        [ FT_W-1:0] i_ft,
     input  logic                    i_flush,
+    // The ramp reads only its own fields of the descriptor
     // verilator lint_off UNUSEDSIGNAL
     input  chirp_desc_t             i_desc,
     // verilator lint_on UNUSEDSIGNAL
@@ -67,6 +68,7 @@ module fw_ramp
   logic        [        1:0] slot_valid_r;
   logic                      head_r;
   logic                      write_idx;
+  // Not every field of the head slot is needed after its chirp starts
   // verilator lint_off UNUSEDSIGNAL
   ramp_slot_t                head;
   // verilator lint_on UNUSEDSIGNAL

@@ -15,6 +15,7 @@ module fw_tbase
     input  logic                       i_frame_start,
     input  logic          [       7:0] i_frame_idx,
     input  logic                       i_chirp_start,
+    // A timestamp keeps only the low 16 bits of the chirp index
     // verilator lint_off UNUSEDSIGNAL
     input  logic          [      31:0] i_chirp_idx,
     // verilator lint_on UNUSEDSIGNAL

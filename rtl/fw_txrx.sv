@@ -12,12 +12,14 @@ module fw_txrx
     input  logic                                       i_cen,
     input  logic        [       FT_W-1:0]              i_ft,
     input  logic                                       i_flush,
+    // Only ADC_DIV and the event fields of the descriptor are used here
     // verilator lint_off UNUSEDSIGNAL
     input  txrx_cfg_t                                  i_cfg,
     input  chirp_desc_t                                i_desc,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                       i_desc_valid,
     output logic                                       o_desc_ready,
+    // The PLL settled state is checked by the ramp
     // verilator lint_off UNUSEDSIGNAL
     input  logic        [NUM_DOMAINS-1:0]              i_settled,
     // verilator lint_on UNUSEDSIGNAL
