@@ -59,9 +59,9 @@ regression lists (bench, test).
    R-13  A chip whose transmitters skip two chirps sees its    High     A look-ahead cursor in the scheduler feeds the top pwr_skip_tx, pwr_skip_tx_hold
          next TX use only when it is 603 cycles too late to             power sequencer each domain's next use
          wake a 15 us domain
-   R-14  FS_LATENCY 300 with a PLL WAKE_LAT of 6000 passes     High     Commit rule 8 requires FS_LATENCY to cover     top commit_idle, commit_rules
-         the check, and chirp 0 starts thousands of cycles              32 x POSITION + 64 + the longest wake lead
-         before the PLL settles
+   R-14  FS_LATENCY 300 with a PLL WAKE_LAT of 6000 passes     High     Commit rule 8 requires FS_LATENCY to cover     top commit_idle, commit_rules,
+         the check, and chirp 0 starts thousands of cycles              32 x POSITION + 80 + the longest WAKE_LAT      pwr_slow_ack
+         before the PLL settles                                         + OFF_LAT + 3
    R-15  A return slope in 2^-16 units covers at most 19.7     Medium   Return slope in whole FCW units per tick       top b2b_1000, fcw_exact
          million codes in a 2 us idle, less than one normal
          ramp, so every chirp is late

@@ -382,7 +382,7 @@ raised and COMMIT_BUSY is cleared. If every rule passes, a swap is pending
    7    ROLE          0        ROLE is not 3, POSITION < MAX_DEV, POSITION = 0 for single
                                and master, POSITION >= 1 for a slave
    8    FS_LATENCY    0        FS_LATENCY >= 32 x POSITION + 80 + max over domains of
-                               (WAKE_LAT + 3)
+                               (WAKE_LAT + OFF_LAT + 3)
    9    PERIOD        0        FRAME_PERIOD = 0 or 4 x FRAME_PERIOD > 32 + FS_LATENCY
    10   ADC_DIV       0        ADC_DIV >= 1
    ==== ============= ======== ===============================================================
@@ -393,7 +393,9 @@ profile 1, and so on), then sub-frame by sub-frame (rules 5 and 6), then rules
 apply to every profile 0 to NUM_PROFILES - 1, used or not, and rule 4 applies
 even when ADC_COUNT is zero. Rule 8 keeps the frame-start notice at least
 64 cycles plus the longest wake lead ahead of FT = 0 on every device, because a
-slave's notice may come up to 16 cycles after its FS arrival (9.6).
+slave's notice may come up to 16 cycles after its FS arrival (9.6). It also
+covers OFF_LAT, because a domain released at the end of one frame may have to
+power down completely before the next frame can wake it.
 
 5.3 Swap
 --------
@@ -702,8 +704,9 @@ reported late (8.3) until it settles.
 The sequencer learns the uses from the scheduler's look-ahead cursor, which
 walks the chirp sequence from the frame-start notice, ahead of play. The
 cursor resolves chirp 0 within 32 cycles of the notice, and rule 8 makes the
-notice come at least max(WAKE_LAT + 3) + 64 cycles before FT = 0 on every device, so the
-first requests of a frame rise on time. The cursor is held so that it runs
+notice come at least max(WAKE_LAT + OFF_LAT + 3) + 64 cycles before FT = 0 on
+every device. The first requests of a frame therefore rise on time, even for
+a domain that was released at the end of the previous frame. The cursor is held so that it runs
 LOOK = max(WAKE_LAT + OFF_LAT) + HOLD_MIN + 22 cycles ahead of FT. Up to four
 intervals per domain that have not yet started are stored. A use that finds
 four stored intervals joins the last of them, so the domain is kept on

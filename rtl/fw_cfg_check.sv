@@ -36,8 +36,10 @@ module fw_cfg_check
   localparam int ADC_END_W = PRODUCT_W + 1;
   localparam int SF_END_W = 17;
   localparam int NEED_W = 17;
+  localparam int DOM_LEAD_W = LAT_W + 1;
+  localparam int FS_NEED_W = DOM_LEAD_W + 1;
   localparam logic [SF_END_W-1:0] TABLE_LIMIT = SF_END_W'(TABLE_DEPTH);
-  localparam logic [NEED_W-1:0] FS_BASE = NEED_W'(FS_MARGIN + SYNC_ALLOW);
+  localparam logic [FS_NEED_W-1:0] FS_BASE = FS_NEED_W'(FS_MARGIN + SYNC_ALLOW);
   // verilog_format: on
 
   // ==========================================================================
@@ -246,28 +248,30 @@ module fw_cfg_check
   // ==========================================================================
 
   logic                   fail_role_r;
-  logic  [     LAT_W-1:0] wake_max_low_r;
-  logic  [     LAT_W-1:0] wake_max_high_r;
-  logic  [     LAT_W-1:0] wake_max_r;
-  logic  [    NEED_W-1:0] hop_base_r;
-  logic  [    NEED_W-1:0] hop_base_d_r;
-  logic  [    NEED_W-1:0] fs_need_r;
+  logic  [DOM_LEAD_W-1:0] lead_max_low_r;
+  logic  [DOM_LEAD_W-1:0] lead_max_high_r;
+  logic  [DOM_LEAD_W-1:0] lead_max_r;
+  logic  [ FS_NEED_W-1:0] hop_base_r;
+  logic  [ FS_NEED_W-1:0] hop_base_d_r;
+  logic  [ FS_NEED_W-1:0] fs_need_r;
   logic                   fail_fs_r;
   logic  [    NEED_W-1:0] fs_span_r;
   logic                   fail_period_r;
   logic                   fail_div_r;
   role_e                  role;
   logic  [POSITION_W-1:0] position;
-  logic  [     LAT_W-1:0] wake            [NUM_DOMAINS];
+  logic  [DOM_LEAD_W-1:0] lead            [NUM_DOMAINS];
   logic  [          31:0] period;
 
   assign role     = i_cfg.csync.role;
   assign position = i_cfg.csync.position;
   assign period   = i_cfg.frame.frame_period;
 
+  // A domain released at the end of one frame may need its whole power-down
+  // latency before the next frame can wake it, so rule 8 covers both
   always_comb begin
     for (int d = 0; d < NUM_DOMAINS; d++) begin
-      wake[d] = i_cfg.pwr.wake_lat[d];
+      lead[d] = DOM_LEAD_W'(i_cfg.pwr.wake_lat[d]) + DOM_LEAD_W'(i_cfg.pwr.off_lat[d]);
     end
   end
 
@@ -278,13 +282,13 @@ module fw_cfg_check
                 || ((role == ROLE_SLAVE) && (position == '0));
 
     // Rule 8 in three steps: pairwise max, final max, then the sum
-    wake_max_low_r <= (wake[0] > wake[1]) ? wake[0] : wake[1];
-    wake_max_high_r <= (wake[2] > wake[3]) ? wake[2] : wake[3];
-    hop_base_r <= NEED_W'({position, 5'b00000}) + FS_BASE;
-    wake_max_r <= (wake_max_low_r > wake_max_high_r) ? wake_max_low_r : wake_max_high_r;
+    lead_max_low_r <= (lead[0] > lead[1]) ? lead[0] : lead[1];
+    lead_max_high_r <= (lead[2] > lead[3]) ? lead[2] : lead[3];
+    hop_base_r <= FS_NEED_W'({position, 5'b00000}) + FS_BASE;
+    lead_max_r <= (lead_max_low_r > lead_max_high_r) ? lead_max_low_r : lead_max_high_r;
     hop_base_d_r <= hop_base_r;
-    fs_need_r <= hop_base_d_r + NEED_W'(wake_max_r);
-    fail_fs_r <= (NEED_W'(i_cfg.csync.fs_latency) < fs_need_r);
+    fs_need_r <= hop_base_d_r + FS_NEED_W'(lead_max_r);
+    fail_fs_r <= (FS_NEED_W'(i_cfg.csync.fs_latency) < fs_need_r);
 
     // 4 x FRAME_PERIOD is 34 bits, so the upper half is tested apart
     fs_span_r <= NEED_W'(FS_GUARD) + NEED_W'(i_cfg.csync.fs_latency);

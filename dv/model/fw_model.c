@@ -375,12 +375,13 @@ static uint32_t commit_check(const cfg_t *cfg) {
     return cfg_error(FW_RULE_ROLE, 0u);
   }
   uint64_t fsl = g(cfg, FW_REG_FS_LATENCY) & 0xFFFFu;
-  uint64_t wake_max = 0;
+  uint64_t lead_max = 0;
   for (int d = 0; d < 4; d++) {
-    uint64_t wake = g(cfg, FW_REG_PWR_LAT(d)) & 0xFFFFu;
-    if (wake > wake_max) wake_max = wake;
+    uint32_t lat  = g(cfg, FW_REG_PWR_LAT(d));
+    uint64_t lead = (uint64_t)(lat & 0xFFFFu) + (lat >> 16);
+    if (lead > lead_max) lead_max = lead;
   }
-  if (fsl < 32u * pos + 80u + wake_max + 3u) return cfg_error(FW_RULE_FS_LATENCY, 0u);
+  if (fsl < 32u * pos + 80u + lead_max + 3u) return cfg_error(FW_RULE_FS_LATENCY, 0u);
   uint64_t period = g(cfg, FW_REG_FRAME_PERIOD);
   if (period != 0u && !(4u * period > 32u + fsl)) return cfg_error(FW_RULE_PERIOD, 0u);
   if (adc_div < 1u) return cfg_error(FW_RULE_ADC_DIV, 0u);

@@ -114,7 +114,9 @@ endfunction
 function automatic int unsigned pwr_fs_latency(input int unsigned margin);
   int unsigned longest;
   longest = 0;
-  for (int d = 0; d < NUM_DOMAINS; d++) if (pwr_wake_lat[d] > longest) longest = pwr_wake_lat[d];
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    if (pwr_wake_lat[d] + pwr_off_lat[d] > longest) longest = pwr_wake_lat[d] + pwr_off_lat[d];
+  end
   return 32'(FS_MARGIN) + longest + PWR_SYNC_LEAD + margin;
 endfunction
 
@@ -275,7 +277,8 @@ endtask
 localparam int unsigned SLOW_TX_EN[6] = '{4'hF, 4'hF, 4'hF, 4'h0, 4'hF, 4'hF};
 
 task automatic test_pwr_slow_ack();
-  timing_s t;
+  timing_s     t;
+  int unsigned data;
 
   fw_model_pwr_enable(1, 1);
   t = '{tx_lead: 10, tx_lag: 10, rx_lead: 10, rx_lag: 10, adc_div: 1};
@@ -304,16 +307,22 @@ task automatic test_pwr_slow_ack();
   pwr_expect_late(1'b1);
   expect_activity(12 * 205);
 
-  // The K rule does not reach across frames. TX is released at the frame
-  // end and the next frame of the period needs it 541 cycles later, before
-  // the acknowledge of an OFF_LAT of 1,000 falls, so the first TX chirp of
-  // the second frame is reported late.
+  // A domain released at a frame end may need its whole OFF_LAT before the
+  // next frame can wake it. Rule 8 therefore refuses an FS_LATENCY that does
+  // not cover WAKE_LAT + OFF_LAT, and at its limit the next frame is on time.
   note("OFF_LAT longer than the gap between two periodic frames");
   pwr_controller(DOM_TX, PWR_EXACT);
   pwr_latency(DOM_TX, 300, 1000);
   for (int i = 0; i < 3; i++) wr(32'(REG_TABLE_BASE) + 4 * i, table_entry(i, 4'hF, rnd()));
   write_subframe(0, 0, 3, 1, 1, 0);
   write_frame_cfg(1'b1, 1'b0, 0, 2, 726);
+  commit_wait();
+  rd(REG_CFG_ERR, data);
+  if (data != (32'h8000_0000 | 32'(RULE_FS_LATENCY))) begin
+    fail($sformatf("CFG_ERR 0x%08x, expected rule 8 for an OFF_LAT of 1000", data));
+  end
+  wr(REG_FS_LATENCY, pwr_fs_latency(0));
+  write_frame_cfg(1'b1, 1'b0, 0, 2, 726 + 250);
   wr(REG_LATE_COUNT, 0);
   wr(REG_LATE_CAUSE, 32'hFF);
   commit_wait();
@@ -321,7 +330,7 @@ task automatic test_pwr_slow_ack();
   wait_run_done();
   check_counters();
   if (frames_seen != 3) fail($sformatf("%0d frames, expected 3", frames_seen));
-  pwr_expect_late(1'b1);
+  pwr_expect_late(1'b0);
 
   // With 16-tick ramps a TX use ends before the slow acknowledge falls, so
   // its request never rises and the following use is requested on time.
@@ -662,6 +671,7 @@ task automatic test_deep_idle();
   pwr_latency(DOM_ADC, 20, 10);
   pwr_hold(0, 16'hFFFF);
   wr(REG_PWR_IDLE, PWR_IDLE_EN | 300);
+  wr(REG_FS_LATENCY, pwr_fs_latency(20));
   commit_wait();
 
   note("periodic run, deep idle after the first frame");
