@@ -139,7 +139,6 @@ Both builds are laid out whole from one `syn/config.mk` and one
 |-------|--------|
 | The synthesis summary shows a worst setup slack of -28.3 ps (TNS -113 ps) for the large build | The summary uses ideal clocks and fan-out wire estimates before repair. Two rounds of RTL fixes took it from -136 ps. The routed design meets timing at both corners (`make pnr`). |
 | Hold margin at the fast corner is 8.9 ps (small) and 10.9 ps (large) | Positive, but thin. |
-| The release rule does not reach across frames | If OFF_LAT is longer than the gap between two frames, the first use of the next frame is reported late, although the configuration passes the commit check. |
 | STATUS.DEEP_IDLE and PWR_STATUS.DEEP_IDLE always read 0 over APB | The APB select that starts the read ends deep idle first. `o_deep_idle` shows the state. |
 | A down wire stuck high gives no symbol error until it falls | A pulse is judged at its falling edge. |
 | Two cascade errors in one cycle count once in CSYNC_ERR_CNT | The counter adds one per cycle. |
