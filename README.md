@@ -120,15 +120,15 @@ target that produced it.
 | Chain alignment, every device against the master | within 250 ps | worst 206 ps over 10 seeds of an 8-device chain with +50 ps asymmetry on every hop, worst 82 ps over 10 seeds of random 8-device chains | `make test` (chain8_asym, chain8) |
 | Deep idle, flops toggling per cycle | under 2% | 0.061% of 19,794 flop bits (large), 0.052% of 23,130 (small) | `make idle` |
 | Wake requests earlier than the latency requires | at most 16 cycles | 0 cycles | `make test` (pwr_* tests) |
-| Routed timing at 600 MHz, large build | no negative slack | setup +81.9 ps (WC), +358.2 ps (BC); hold +40.7 ps (WC), +10.9 ps (BC) | `make pnr` |
-| Routed timing at 600 MHz, small build | no negative slack | setup +158.5 ps (WC), +411.2 ps (BC); hold +39.4 ps (WC), +8.9 ps (BC) | `make pnr` |
+| Routed timing at 600 MHz, large build | no negative slack | setup +123.5 ps (WC), +399.8 ps (BC); hold +42.0 ps (WC), +12.7 ps (BC) | `make pnr` |
+| Routed timing at 600 MHz, small build | no negative slack | setup +135.8 ps (WC), +372.1 ps (BC); hold +48.4 ps (WC), +17.1 ps (BC) | `make pnr` |
 | Routing | every net routed, no DRC violation | all nets routed, 0 router DRC violations, both builds | `make pnr` |
 | Equivalence of the routed netlist | proved | equivalent, both builds | `make pnr` |
 | RTL line and branch coverage over all three regressions | 90% each | 99.1% of lines, 98.9% of branches, all 18 cover points hit | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) | every one killed, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
 | Formal proofs at small sizes | proved | 5 of 5 proved by k-induction | `make formal` |
-| Synthesis, large build | | 71,622 cells, 18,244 flops, 4 RAM macros | `make synth` |
-| Layout, large build | | 86,845 cells, 13,268 um2 of cells in a 29,701 um2 core | `make pnr` |
+| Synthesis, large build | | 71,751 cells, 18,250 flops, 4 RAM macros | `make synth` |
+| Layout, large build | | 82,193 cells, 12,870 um2 of cells in a 29,711 um2 core | `make pnr` |
 
 Both builds are laid out whole from one `syn/config.mk` and one
 `syn/constraints.sdc`, because each routes in about three minutes.
@@ -137,8 +137,8 @@ Both builds are laid out whole from one `syn/config.mk` and one
 
 | Issue | Reason |
 |-------|--------|
-| The synthesis summary shows a worst setup slack of -28.3 ps (TNS -113 ps) for the large build | The summary uses ideal clocks and fan-out wire estimates before repair. Two rounds of RTL fixes took it from -136 ps. The routed design meets timing at both corners (`make pnr`). |
-| Hold margin at the fast corner is 8.9 ps (small) and 10.9 ps (large) | Positive, but thin. |
+| The synthesis summary shows a worst setup slack of -52.9 ps (TNS -404 ps) for the large build, in the power sequencer's request times, the ramp and the frame-start forward time | The summary uses ideal clocks and fan-out wire estimates before repair, while synthesis sizes against its own layout estimate, which it reports as met, and trades spare time for area. Two rounds of RTL fixes took the worst path from -136 ps. The routed design meets timing at both corners (`make pnr`). |
+| Hold margin at the fast corner is 17.1 ps (small) and 12.7 ps (large) | Positive, but thin. |
 | STATUS.DEEP_IDLE and PWR_STATUS.DEEP_IDLE always read 0 over APB | The APB select that starts the read ends deep idle first. `o_deep_idle` shows the state. |
 | A down wire stuck high gives no symbol error until it falls | A pulse is judged at its falling edge. |
 | Two cascade errors in one cycle count once in CSYNC_ERR_CNT | The counter adds one per cycle. |
