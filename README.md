@@ -118,7 +118,7 @@ target that produced it.
 |--------|-------------|----------|-------------|
 | Back-to-back chirps, 1,000 chirps, 2 us idle, profile change on every chirp | 0 late events | 0 late events in both builds, also with every domain released between chirps | `make test` (b2b_1000, pwr_b2b_release) |
 | Chain alignment, every device against the master | within 250 ps | worst 206 ps over 10 seeds of an 8-device chain with +50 ps asymmetry on every hop, worst 82 ps over 10 seeds of random 8-device chains | `make test` (chain8_asym, chain8) |
-| Deep idle, flops toggling per cycle | under 2% | 0.061% of 19,794 flop bits (large), 0.052% of 23,130 (small) | `make idle` |
+| Deep idle, flops toggling per cycle | under 2% | 0.061% of 19,800 flop bits (large), 0.052% of 23,136 (small) | `make idle` |
 | Wake requests earlier than the latency requires | at most 16 cycles | 0 cycles | `make test` (pwr_* tests) |
 | Routed timing at 600 MHz, large build | no negative slack | setup +123.5 ps (WC), +399.8 ps (BC); hold +42.0 ps (WC), +12.7 ps (BC) | `make pnr` |
 | Routed timing at 600 MHz, small build | no negative slack | setup +135.8 ps (WC), +372.1 ps (BC); hold +48.4 ps (WC), +17.1 ps (BC) | `make pnr` |
