@@ -14,6 +14,8 @@ SYNTH_DIR    := build/synth
 JOBS         ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n - 1 : 1 )))
 RUN_TIMEOUT  ?= 300
 FORMAL_TIMEOUT ?= 240
+TEST_OUT     ?= build/test
+ONLY         ?=
 
 # ============================================================================
 # Builds
@@ -196,10 +198,11 @@ lint:
 	$(foreach b,$(BUILDS),$(call check,lint,$(b),$(call lint_cmd,$(b)))) \
 	$(summary)
 
+# make test BENCHES=csync TEST_OUT=build/mine ONLY="csync large csync_wrap 1"
 test:
-	@mkdir -p build/test
-	@dv/bin/regress $(REGRESS_ARGS) --out build/test \
-	  --metrics build/test/metrics.txt --known dv/tests/known_issues.list
+	@mkdir -p $(TEST_OUT)
+	@dv/bin/regress $(REGRESS_ARGS) --out $(TEST_OUT) $(if $(ONLY),--only $(ONLY)) \
+	  --metrics $(TEST_OUT)/metrics.txt --known dv/tests/known_issues.list
 
 elab:
 	@mkdir -p build/elab; passed=0; failed=0; \
