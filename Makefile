@@ -7,6 +7,7 @@ SHELL        := /bin/bash
 
 TOP          := fw_rcs_top
 RTL_F        := rtl/rcs.f
+RLC_F        := rtl/rlc.f
 RAM_MACRO    := fakeram7_256x32
 RAM_MODEL    := dv/models/$(RAM_MACRO).sv
 SDC          := syn/constraints.sdc
@@ -44,11 +45,25 @@ include tools/flow.mk
 # Testbenches
 # ============================================================================
 
-BENCHES      := top csync chain
+BENCHES      := top csync chain rlc rlc_conv rlc_int
 
-BENCH_TOP_top   := tb_top
-BENCH_TOP_csync := tb_csync
-BENCH_TOP_chain := tb_chain
+BENCH_TOP_top      := tb_top
+BENCH_TOP_csync    := tb_csync
+BENCH_TOP_chain    := tb_chain
+BENCH_TOP_rlc      := tb_rlc
+BENCH_TOP_rlc_conv := tb_rlc_conv
+BENCH_TOP_rlc_int  := tb_rlc_int
+
+# The calibration engine benches build the engine alone, except the
+# integration bench, which adds the engine's units to the sequencer
+BENCH_RTL_rlc      := $(RLC_F)
+BENCH_RTL_rlc_conv := $(RLC_F)
+BENCH_RTL_rlc_int  := $(RTL_F)
+
+# Build overrides of the engine benches
+RLC_BENCHES        := rlc rlc_conv rlc_int
+RLC_PARAMS_large   :=
+RLC_PARAMS_small   := NUM_PROFILES=4
 
 BENCH_C_top     := dv/model/fw_model.c dv/model/fw_model_pwr.c dv/model/fw_model_ts.c
 BENCH_C_csync   := dv/model/fw_chain_model.c
@@ -57,11 +72,15 @@ BENCH_C_chain   := dv/model/fw_chain_model.c
 # The proved properties also run in the top-level simulations
 BENCH_F_top     := -f dv/formal_binds.f
 
-bench_sources = -f $(RTL_F) -f dv/$(1).f $(BENCH_F_$(1)) $(BENCH_C_$(1))
+bench_sources = -f $(or $(BENCH_RTL_$(1)),$(RTL_F)) -f dv/$(1).f $(BENCH_F_$(1)) $(BENCH_C_$(1))
+
+bench_builds  = $(foreach b,$(filter $(RLC_BENCHES),$(BENCHES)),$(foreach n,$(BUILDS), \
+                  --bench-build $(b) $(n) '$(RLC_PARAMS_$(n))'))
 
 REGRESS_ARGS  = $(foreach b,$(BENCHES),--bench $(b) $(BENCH_TOP_$(b)) \
                   dv/tests/$(b).list '$(call bench_sources,$(b))') \
                 $(foreach b,$(BUILDS),--build $(b) '$(PARAMS_$(b))') \
+                $(bench_builds) \
                 --sim '$(SIM_RUN)' --param '$(SIM_PARAM)' \
                 --build-error '$(SIM_BUILD_ERROR)' \
                 --jobs $(JOBS) --timeout $(RUN_TIMEOUT)
@@ -93,6 +112,7 @@ COVERAGE_ARGS    = $(foreach b,$(BENCHES),--bench $(b) $(BENCH_TOP_$(b)) \
                      --cflags '$(b)=$(COV_CFLAGS_$(b))' \
                      $(if $(COV_GROUPS_$(b)),--groups $(b) '$(COV_GROUPS_$(b))')) \
                    $(foreach b,$(BUILDS),--build $(b) '$(PARAMS_$(b))') \
+                   $(bench_builds) \
                    --compile='$(COV_BUILD)' --param='$(COV_PARAM)' \
                    --define='$(COV_DEFINE)' \
                    --waivers lint/coverage_waivers --known dv/tests/known_issues.list \
@@ -118,7 +138,7 @@ FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
 
 TOOLS        := verilator verilator_coverage slang sby yosys python3 shuf $(FLOW_TOOLS)
 
-.PHONY: all check-tools lint test elab mutants coverage formal idle synth pnr pnr-build clean
+.PHONY: all check-tools lint test sweep elab mutants coverage formal idle synth pnr pnr-build clean
 
 all: lint test elab mutants
 
@@ -203,6 +223,30 @@ test:
 	@mkdir -p $(TEST_OUT)
 	@dv/bin/regress $(REGRESS_ARGS) --out $(TEST_OUT) $(if $(ONLY),--only $(ONLY)) \
 	  --metrics $(TEST_OUT)/metrics.txt --known dv/tests/known_issues.list
+
+# Outside CI: many seeds of the chain tests nearest the 250 ps target, and the
+# worst frame-start error of each test
+SWEEP_OUT    ?= build/sweep
+SWEEP_SEEDS  ?= 100
+SWEEP_TESTS  ?= chain8_asym chain8_asym_neg chain_wrap
+
+sweep:
+	@mkdir -p $(SWEEP_OUT)
+	@for test in $(SWEEP_TESTS); do \
+	  for seed in $$(seq $(SWEEP_SEEDS)); do echo "$$test large $$seed"; done; \
+	done > $(SWEEP_OUT)/sweep.list
+	@status=0; \
+	dv/bin/regress --bench chain $(BENCH_TOP_chain) $(SWEEP_OUT)/sweep.list \
+	  '$(call bench_sources,chain)' --build large '$(PARAMS_large)' \
+	  --sim '$(SIM_RUN)' --param '$(SIM_PARAM)' --build-error '$(SIM_BUILD_ERROR)' \
+	  --jobs $(JOBS) --timeout $(RUN_TIMEOUT) --out $(SWEEP_OUT) \
+	  --metrics $(SWEEP_OUT)/metrics.txt --known dv/tests/known_issues.list || status=1; \
+	awk '{ split($$5, pair, "="); ps = pair[2] + 0; runs[$$3]++; \
+	       if (!($$3 in worst) || ps > worst[$$3]) { worst[$$3] = ps; seed[$$3] = $$4 } \
+	       if (ps > 250.0) { over[$$3]++; print "OVER     " $$3 " seed=" $$4 " " ps " ps" } } \
+	     END { for (test in worst) printf "WORST    %s %.1f ps (seed %s), %d of %d seeds over 250 ps\n", \
+	             test, worst[test], seed[test], over[test], runs[test] }' $(SWEEP_OUT)/metrics.txt; \
+	exit $$status
 
 elab:
 	@mkdir -p build/elab; passed=0; failed=0; \
