@@ -75,6 +75,7 @@ PNR_NETLIST     = $(PNR_DIR)/synth/$(TOP).v
 
 LAYOUT_CMD      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                   DESIGN_CONFIG=$(abspath syn/config.mk) \
+                  FW_TOP=$(TOP) FW_FILE_LIST=$(RTL_F) FW_SDC=$(SDC) \
                   WORK_HOME=$(abspath $(PNR_DIR)/layout) \
                   FLOW_VARIANT=$(PNR_BUILD) \
                   OPENROAD_EXE=$(shell command -v laypnr) \
@@ -110,6 +111,6 @@ ASAP7_CELLS     = $(wildcard $(ASAP7_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) \
                   $(ASAP7_CELL_DIR)/empty.v
 
 # $(1) netlist with its top renamed, $(2) testbench sources, $(3) top, $(4) plusargs
-GATE_SIM        = poppy sim --threads 1 -nospecify rtl/fw_pkg.sv $(1) $(ASAP7_CELLS) \
-                  dv/gate/fw_rcs_top_gates.sv $(2) --top $(3) \
+GATE_SIM        = poppy sim --threads 1 -nospecify $(GATE_PKG) $(1) $(ASAP7_CELLS) \
+                  $(GATE_SHELL) $(2) --top $(3) \
                   $(foreach p,$(PARAMS_$(PNR_BUILD)),-G $(p)) --seed 1 $(4)
