@@ -30,9 +30,31 @@ PARAMS_small := NUM_TX=2 MAX_DEV=2 NUM_PROFILES=4 TABLE_DEPTH=64 TS_DEPTH=8
 # Layout
 # ============================================================================
 
-# Each build is laid out whole, from the same settings and constraints
-PNR_BUILDS     ?= $(BUILDS)
+# Each build is laid out whole, from the same settings. The engine's builds
+# take its own top, file list and constraints.
+PNR_BUILDS     ?= $(BUILDS) rlc_large rlc_small
 PNR_BUILD      ?= small
+PARAMS_rlc_large :=
+PARAMS_rlc_small := NUM_PROFILES=4
+RLC_BLOCK      := TOP=fw_rlc_top RTL_F=$(RLC_F) SDC=syn/rlc_constraints.sdc \
+                  SYNTH_DIR=build/synth_rlc GATE_BLOCK=rlc
+
+# Gate-level shells and benches of each block
+GATE_BLOCK          ?= rcs
+GATE_PKG_rcs        := rtl/fw_pkg.sv
+GATE_PKG_rlc        := rtl/rlc/fw_rlc_pkg.sv
+GATE_SHELL_rcs      := dv/gate/fw_rcs_top_gates.sv
+GATE_SHELL_rlc      := dv/gate/fw_rlc_top_gates.sv
+GATE_BENCH_rcs       = -f dv/top.f $(BENCH_C_top)
+GATE_BENCH_rlc       = -f dv/rlc.f $(BENCH_C_rlc)
+GATE_TB_rcs         := tb_top
+GATE_TB_rlc         := tb_rlc
+GATE_TEST_rcs       := smoke
+GATE_TEST_rlc       := rlc_smoke
+GATE_RESET_TB_rcs   := tb_gate
+GATE_RESET_TB_rlc   := tb_rlc_gate
+GATE_PKG             = $(GATE_PKG_$(GATE_BLOCK))
+GATE_SHELL           = $(GATE_SHELL_$(GATE_BLOCK))
 PNR_DIR         = build/pnr/$(PNR_BUILD)
 PNR_CORES      ?= $(shell n=$$(nproc); echo $$(( n > 4 ? 4 : n )))
 LAYOUT_RESULTS  = $(PNR_DIR)/layout/results/asap7/flatworm_rcs/$(PNR_BUILD)
@@ -138,7 +160,8 @@ FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
 
 TOOLS        := verilator verilator_coverage slang sby yosys python3 shuf $(FLOW_TOOLS)
 
-.PHONY: all check-tools lint test sweep elab mutants coverage formal idle synth pnr pnr-build clean
+.PHONY: all check-tools lint test sweep elab mutants coverage formal idle synth synth-block pnr \
+        pnr-build clean
 
 all: lint test elab mutants
 
@@ -205,12 +228,14 @@ gate_netlist = sed 's/^module $(TOP)\b/module $(TOP)_netlist/' $(1) \
                grep -q '^module $(TOP)_netlist' $(PNR_DIR)/gate/$(2).v
 
 gate_smoke = $(call gate_netlist,$(1),$(2)) && \
-             $(call GATE_SIM,$(PNR_DIR)/gate/$(2).v,-f dv/top.f $(BENCH_C_top),tb_top, \
-               +TEST=smoke +SEED=1) && \
+             $(call GATE_SIM,$(PNR_DIR)/gate/$(2).v,$(GATE_BENCH_$(GATE_BLOCK)), \
+               $(GATE_TB_$(GATE_BLOCK)),+TEST=$(GATE_TEST_$(GATE_BLOCK)) +SEED=1) && \
              grep -q '^RESULT PASS' $(PNR_DIR)/gate_smoke_$(2).log
 
 gate_reset = $(call gate_netlist,$(1),$(2)) && \
-             $(call GATE_SIM,$(PNR_DIR)/gate/$(2).v,$(RAM_MODEL) dv/gate/tb_gate.sv,tb_gate,) && \
+             $(call GATE_SIM,$(PNR_DIR)/gate/$(2).v, \
+               $(RAM_MODEL) dv/gate/$(GATE_RESET_TB_$(GATE_BLOCK)).sv, \
+               $(GATE_RESET_TB_$(GATE_BLOCK)),) && \
              grep -q '^RESULT PASS' $(PNR_DIR)/gate_reset_$(2).log
 
 lint:
@@ -272,8 +297,14 @@ formal:
 	$(foreach p,$(FORMAL_PROOFS),$(call check,formal,$(p),$(call formal_cmd,$(p)))) \
 	$(summary)
 
+# Outside CI: the full-size sequencer, then the full-size engine
 synth:
+	@$(MAKE) --no-print-directory synth-block && \
+	  $(MAKE) --no-print-directory synth-block $(RLC_BLOCK)
+
+synth-block:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow folder"; exit 1; }
+	@echo "synthesis of $(TOP)"
 	@mkdir -p $(SYNTH_DIR)
 	@$(SYNTH_CMD) > $(SYNTH_DIR)/synth.log 2>&1 || \
 	  { tail -40 $(SYNTH_DIR)/synth.log; echo "synthesis failed, see $(SYNTH_DIR)/synth.log"; exit 1; }
@@ -284,14 +315,15 @@ synth:
 pnr:
 	@status=0; \
 	for build in $(PNR_BUILDS); do \
-	  $(MAKE) --no-print-directory pnr-build PNR_BUILD=$$build || status=1; \
+	  case $$build in rlc_*) block="$(RLC_BLOCK)" ;; *) block="" ;; esac; \
+	  $(MAKE) --no-print-directory pnr-build PNR_BUILD=$$build $$block || status=1; \
 	done; \
 	exit $$status
 
 pnr-build:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow folder"; exit 1; }
 	@rm -rf $(PNR_DIR); mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/gate; passed=0; failed=0; \
-	echo "build $(PNR_BUILD) $(PARAMS_$(PNR_BUILD))"; \
+	echo "build $(PNR_BUILD) of $(TOP) $(PARAMS_$(PNR_BUILD))"; \
 	$(call pnr_step,synth,$(PNR_SYNTH_CMD) && cat $(PNR_DIR)/synth/summary.txt) \
 	$(call pnr_step,layout,$(LAYOUT_CMD)) \
 	$(call pnr_step,signoff,$(signoff_cmd)) \

@@ -1,5 +1,5 @@
 # ============================================================================
-# config.mk : layout settings for fw_rcs_top on ASAP7
+# config.mk : layout settings of both blocks on ASAP7
 # ============================================================================
 
 FW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
@@ -9,13 +9,18 @@ FW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # ============================================================================
 
 export PLATFORM         = asap7
-export DESIGN_NAME      = fw_rcs_top
+# The sequencer by default, the engine with its top, file list and SDC
+FW_TOP                 ?= fw_rcs_top
+FW_FILE_LIST           ?= rtl/rcs.f
+FW_SDC                 ?= syn/constraints.sdc
+
+export DESIGN_NAME      = $(FW_TOP)
 export DESIGN_NICKNAME  = flatworm_rcs
 
 export VERILOG_FILES    = $(addprefix $(FW_ROOT)/,$(shell grep -v -e '^[[:space:]]*$$' \
-                            -e '^[[:space:]]*//' $(FW_ROOT)/rtl/rcs.f))
+                            -e '^[[:space:]]*//' $(FW_ROOT)/$(FW_FILE_LIST)))
 export VERILOG_DEFINES  = -D FW_ASIC_CELLS
-export SDC_FILE         = $(FW_ROOT)/syn/constraints.sdc
+export SDC_FILE         = $(FW_ROOT)/$(FW_SDC)
 
 # ============================================================================
 # Macros
