@@ -82,6 +82,9 @@ driven from flops.
    i_trigger        in     1              External frame trigger, asynchronous, rising edge
    o_fcw            out    32             Frequency control word to the PLL modulator
    o_fcw_valid      out    1              One-cycle strobe, once per tick while a frame runs
+   o_fcw_start      out    1              The update is the ramp start load at R(n) (7.1)
+   o_fcw_ramp       out    1              The update lies on a ramp, R(n) to E(n) (7.1)
+   o_fcw_profile    out    4              Profile index of the update's chirp (7.1)
    o_tx_en          out    NUM_TX         Transmitter (PA) enables
    o_tx_phase       out    NUM_TX x 6     Transmitter phase codes, 6 bits per transmitter
    o_rx_en          out    1              LNA enable
@@ -219,6 +222,8 @@ The global registers are listed in the following table.
    0x0C0  TS_TIME_HI       RO         Head entry time [63:32]
    0x0C4  TS_INFO          RO         Head entry information (10.3)
    0x0C8  TS_POP           WO         Any write removes the head entry
+   0x0D0  DEEP_IDLE_FLAG   W1C        [0] ENTERED, set at every deep-idle entry (8.6)
+   0x0D4  DEEP_IDLE_CNT    WC         Deep-idle entries, saturating (8.6)
    ====== ================ ====== === ===================================================
 
 The reset values of the shadowed registers are listed in the following table.
@@ -275,7 +280,6 @@ The STATUS bits are listed in the following table.
    4   COMMIT_BUSY    A commit check or a swap is pending (5.2)
    5   SWAP_PENDING   The check passed and the swap waits (5.3)
    6   TABLE_BUSY     The table clear or mirror runs (5.4)
-   7   DEEP_IDLE      Deep idle (8.6)
    8   ROUND_ACTIVE   A cascade measurement round runs
    === ============== =========================================================
 
@@ -560,6 +564,30 @@ For tick t inside chirp n (from the end of chirp n - 1 to E(n)), A(t) is:
 The word at the ramp end is therefore START + SLOPE x STEPS / 2^16 exactly, as
 a 48-bit sum, with no drift from chirp to chirp.
 
+Every update carries a tag for the modulator path on ``o_fcw_start``,
+``o_fcw_ramp`` and ``o_fcw_profile``. The tag is driven from flops in the same
+cycle as ``o_fcw`` and is valid with ``o_fcw_valid``. Chirp n owns the updates
+with E(n - 1) < 4t <= E(n), and chirp 0 those with 0 <= 4t <= E(0). The tag
+of the update at FT = 4t of chirp n is listed in the following table.
+
+.. table:: Update tag
+
+   ============= ==========================================================
+   Output        Value
+   ============= ==========================================================
+   o_fcw_start   1 when 4t = R(n), otherwise 0
+   o_fcw_ramp    1 when R(n) <= 4t <= E(n), otherwise 0
+   o_fcw_profile PROFILE of chirp n's table entry, with the bits at and
+                 above log2(NUM_PROFILES) zero
+   ============= ==========================================================
+
+The update at FT = 0, the idle updates of chirp 0 and the return updates
+therefore have ``o_fcw_start`` and ``o_fcw_ramp`` low. When chirp n is not
+last of its burst and chirp n + 1 has IDLE = 1, R(n + 1) = E(n) + 4, so the
+two ramps are tagged back to back and only ``o_fcw_start`` marks the second.
+In every cycle without ``o_fcw_valid`` the three outputs hold their last
+values, between frames and after STOP or ABORT as well.
+
 7.2 Return Timing
 -----------------
 
@@ -747,7 +775,6 @@ The PWR_STATUS fields are listed in the following table. Every field is live.
    [7:4]   ACK       Synchronized acknowledges
    [11:8]  SETTLED   Settled domains
    [15:12] ERROR     Acknowledge missing past ACK_TIMEOUT
-   [16]    DEEP_IDLE ``o_deep_idle``
    ======= ========= ==============================================
 
 8.6 Deep Idle
@@ -764,9 +791,9 @@ conditions have held in each of 16 consecutive cycles:
 * no wake event (below) occurred.
 
 A run may stay active in deep idle, so a periodic run sleeps between frames.
-``o_deep_idle`` and STATUS.DEEP_IDLE are high from the cycle after the
-sixteenth. The 16 cycles let the units finish the work that follows a frame
-end, such as an automatic round.
+``o_deep_idle`` is high from the cycle after the sixteenth. The 16 cycles let
+the units finish the work that follows a frame end, such as an automatic
+round.
 
 Deep idle ends on any of the following wake events:
 
@@ -805,6 +832,27 @@ and every request source ends deep idle by then (the APB access for
 CTRL.START, the synchronized trigger edge, the period timer DEEP_IDLE_MIN
 cycles ahead, and the first edge of an FS on a slave). Every unit is
 therefore clocked whenever a frame is pending or running or a round runs.
+
+Because ``i_psel`` is a wake event, a register read never finds the block in
+deep idle. Software sees the entries instead, in the registers listed in the
+following table.
+
+.. table:: Deep-idle record
+
+   ============== ====== ====== =============================================
+   Register       Bits   Access Content
+   ============== ====== ====== =============================================
+   DEEP_IDLE_FLAG [0]    W1C    ENTERED, set at every entry
+   DEEP_IDLE_CNT  [31:0] WC     Count of entries, saturating at 2^32 - 1
+   ============== ====== ====== =============================================
+
+An entry is the first cycle in which ``o_deep_idle`` is high. ENTERED is set
+and DEEP_IDLE_CNT is incremented from the cycle after the entry. A read of
+either register ends deep idle like any other access and returns the value of
+its first access cycle, so it already shows the entry that it ends. An entry
+in the cycle of a clear is kept (12). That case cannot be provoked over APB,
+because no entry follows a cycle with ``i_psel`` high. A clear therefore
+removes every entry up to the write's setup cycle and none after it.
 
 9 Cascade Synchronization
 =========================
@@ -932,7 +980,25 @@ The vector holding the falling edge of a pulse is presented in cycle v. The
 device acts on the symbol in cycle v + 3, and pulses ``o_fs_notice`` and
 ``o_error`` for that symbol in cycle v + 5. On a slave ``o_link_activity`` is
 high in cycle c + 2 for every rising edge in the vector of cycle c. A pulse
-that is already high when reset ends is ignored.
+that is already high when reset ends is ignored, however long it lasts.
+
+A pulse is judged before its falling edge once no falling edge could give an
+accepted width. Let the vector holding the rising edge be presented in cycle
+c with n ones, and let d be the first cycle after c with 512(d - c) + 64n >
+3328, which is c + 6 for n >= 5 and c + 7 for n <= 4. A falling edge in the
+vector of cycle d + 1 or later would give a width above 3328. If bit 7 of the
+vector of cycle d is still 1, the pulse is a stuck pulse and a symbol error.
+The device acts on it in cycle d + 3 and pulses ``o_error`` in cycle d + 5,
+once. The receiver then ignores the wire until bit 7 returns to 0, so the
+falling edge of a stuck pulse makes no symbol and no error, and the next
+rising edge starts a new pulse. A pulse that falls in the vector of cycle d or
+earlier is judged at its falling edge.
+
+On a slave a stuck pulse on the upstream wire raises CSYNC_ERROR whether or
+not a round runs. A stuck pulse on the echo wire counts only on a device with
+a downstream side and only while a round runs, with cycle d + 3 no later than
+g_R + 2111 (9.4). In a round a stuck pulse also fails its side (9.5), so the
+round raises its own error at the round end.
 
 9.4 Rounds
 ----------
@@ -1122,13 +1188,17 @@ The cascade status registers are listed in the following table.
                  [4]      ERR_DN, downstream error in the last completed round
    CSYNC_PHI     [8:0]    PHI in 1/512 cycle, 0 on a single device and on the master
    CSYNC_DELAY   [15:0]   D in 1/1024 cycle
-   CSYNC_ERR_CNT [31:0]   Count of ``o_error`` pulses, saturating
+   CSYNC_ERR_CNT [31:0]   Count of cascade errors, saturating
    ============= ======== ===============================================================
 
 CSYNC_DONE is raised at the end of every round that was not aborted.
 ``o_error`` pulses for a round that ended with ERR_UP or ERR_DN, for a
-malformed pulse outside a round, and for an FS or ROUND rejected because a
-frame is pending or running. Events in one cycle give one pulse.
+malformed pulse outside a round, for a stuck pulse (9.3), and for an FS or
+ROUND rejected because a frame is pending or running. Errors in one cycle give
+one pulse and one CSYNC_ERROR event, and CSYNC_ERR_CNT adds the number of
+them. Up to three can meet in a cycle: an error of the upstream wire (a
+rejected FS or ROUND, a malformed or stuck pulse), a stuck echo pulse and a
+failed round end.
 
 9.8 Clocking and Deep Idle
 --------------------------
@@ -1216,7 +1286,7 @@ cycle of the write that caused it.
    4   LATE          A late event (8.4)
    5   TRIG_OVERRUN  The cycle after the dropped request
    6   CSYNC_DONE    The round end (9.4)
-   7   CSYNC_ERROR   A symbol or probe error, or an FS while a frame runs
+   7   CSYNC_ERROR   A cascade error (9.7)
    8   PWR_ERROR     The first cycle with the domain's error bit set (8.5)
    9   TS_LEVEL      The cycle after the push that brought the level to TS_LEVEL
    10  TS_OVERFLOW   The cycle after the dropped push
@@ -1243,6 +1313,7 @@ The error cases and their outcome are listed in the following table.
    Acknowledge missing past ACK_TIMEOUT                      PWR_ERROR, domain outputs held off
    Lost, duplicated or malformed probe                       Round estimate discarded, CSYNC_ERROR
    Malformed FS                                              FS ignored, CSYNC_ERROR
+   Link wire still high past the longest symbol              Wire ignored until it falls, CSYNC_ERROR
    FS while a frame runs or is pending                       FS ignored and not forwarded, CSYNC_ERROR,
                                                              OVERRUN_COUNT, TRIG_OVERRUN
    Timestamp FIFO full                                       Newest entry dropped, TS_OVERFLOW
@@ -1263,6 +1334,7 @@ Requests that meet on one resource resolve as listed in the following table.
    Frame-start request and a running frame    Request dropped
    Event and its IRQ_STATUS clear in a cycle  Bit stays set
    Event and its counter clear in a cycle     Counter holds the count of that cycle's events
+   Event and its W1C flag clear in a cycle    Flag stays set (LATE_CAUSE, DEEP_IDLE_FLAG)
    FS and a measurement round                 Round aborted, partial sums dropped
    Frame start and chirp start timestamps     Frame start entry first
    TS_POP and a push in one cycle             Both take effect
@@ -1272,8 +1344,9 @@ Requests that meet on one resource resolve as listed in the following table.
 ========
 
 While ``i_rst_n`` is low, ``o_pready`` is low, every enable, request and
-strobe output is low, ``o_fcw``, ``o_tx_phase``, ``o_dn_code`` and
-``o_fs_code`` are zero and the link inputs are ignored. After
+strobe output is low, ``o_fcw``, ``o_fcw_start``, ``o_fcw_ramp``,
+``o_fcw_profile``, ``o_tx_phase``, ``o_dn_code`` and ``o_fs_code`` are zero
+and the link inputs are ignored. After
 reset every register has its reset value, the chirp table is cleared (5.4)
 and the block is idle. The first register access after reset is served with
 the usual two wait states, and a table access waits for the clear.

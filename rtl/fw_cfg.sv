@@ -9,7 +9,8 @@ module fw_cfg
   parameter int MAX_DEV      = 8,
   parameter int NUM_PROFILES = 16,
   parameter int TABLE_DEPTH  = 512,
-  parameter int TS_DEPTH     = 16
+  parameter int TS_DEPTH     = 16,
+  parameter int CSYNC_ERR_W  = 3
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -49,7 +50,7 @@ module fw_cfg
   input logic          [ NUM_IRQ-1:0] i_irq_events,
   input logic          [NUM_LATE-1:0] i_late,
   input logic                         i_overrun,
-  input logic                         i_csync_error,
+  input logic       [CSYNC_ERR_W-1:0] i_csync_errors,
   input sched_status_t                i_sched_status,
   input csync_status_t                i_csync_status,
   input pwr_status_t                  i_pwr_status,
@@ -122,7 +123,8 @@ module fw_cfg
             decode_read_only = 1'b1;
           end
           REG_CTRL, REG_IRQ_EN, REG_IRQ_STATUS, REG_LATE_COUNT, REG_LATE_CAUSE,
-          REG_OVERRUN_COUNT, REG_CSYNC_ERR_CNT, REG_TS_POP: begin
+          REG_OVERRUN_COUNT, REG_CSYNC_ERR_CNT, REG_TS_POP,
+          REG_DEEP_IDLE_FLAG, REG_DEEP_IDLE_CNT: begin
             decode_region = REGION_GLOBAL;
           end
           REG_COMMIT: begin
@@ -423,13 +425,15 @@ module fw_cfg
   assign late_cause_clear = (global_write && (addr_r == REG_LATE_CAUSE))
                           ? write_bits[NUM_LATE-1:0] : '0;
 
-  fw_cfg_irq u_irq (
+  fw_cfg_irq #(
+    .CSYNC_ERR_W (CSYNC_ERR_W)
+  ) u_irq (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
     .i_events          (irq_events),
     .i_late            (i_late),
     .i_overrun         (i_overrun),
-    .i_csync_error     (i_csync_error),
+    .i_csync_errors    (i_csync_errors),
     .i_raw_clear       (raw_clear),
     .i_enable_write    (global_write && (addr_r == REG_IRQ_EN)),
     .i_enable_wdata    (enable_bits),
@@ -445,6 +449,35 @@ module fw_cfg
     .o_csync_err_count (csync_err_count),
     .o_irq             (o_irq)
   );
+
+  // ==========================================================================
+  // Deep-idle flag and entry count
+  // ==========================================================================
+
+  logic               idle_flag_r;
+  logic               idle_flag_clear;
+  logic [COUNT_W-1:0] idle_count_r;
+  logic [COUNT_W-1:0] idle_count_kept;
+  logic               idle_entry;
+
+  assign idle_entry      = i_pwr_status.deep_idle_entry;
+  assign idle_flag_clear = global_write && (addr_r == REG_DEEP_IDLE_FLAG) && write_bits[0];
+  assign idle_count_kept = (global_write && (addr_r == REG_DEEP_IDLE_CNT)) ? '0 : idle_count_r;
+
+  // A clear keeps the entry of its own cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_flag_r  <= 1'b0;
+      idle_count_r <= '0;
+    end else begin
+      idle_flag_r <= (idle_flag_r && !idle_flag_clear) || idle_entry;
+      if (idle_entry && (idle_count_kept != '1)) begin
+        idle_count_r <= idle_count_kept + COUNT_W'(1);
+      end else begin
+        idle_count_r <= idle_count_kept;
+      end
+    end
+  end
 
   // ==========================================================================
   // Commands
@@ -497,7 +530,6 @@ module fw_cfg
     status_word[4] = commit_busy_r;
     status_word[5] = swap_pending_r;
     status_word[6] = table_busy;
-    status_word[7] = i_pwr_status.deep_idle;
     status_word[8] = i_csync_status.round_busy;
   end
 
@@ -529,8 +561,7 @@ module fw_cfg
       REG_CSYNC_ERR_CNT: global_word = csync_err_count;
       REG_PWR_STATUS: begin
         global_word = {
-          15'b0,
-          i_pwr_status.deep_idle,
+          16'b0,
           i_pwr_status.error,
           i_pwr_status.settled,
           i_pwr_status.ack,
@@ -546,6 +577,10 @@ module fw_cfg
       REG_TS_TIME_LO:    global_word = i_tbase_status.ts_time_lo;
       REG_TS_TIME_HI:    global_word = i_tbase_status.ts_time_hi;
       REG_TS_INFO:       global_word = i_tbase_status.ts_info;
+      REG_DEEP_IDLE_CNT: global_word = idle_count_r;
+      REG_DEEP_IDLE_FLAG: begin
+        global_word = {31'b0, idle_flag_r};
+      end
       default:           global_word = shadow_global_word;
     endcase
   end
@@ -627,6 +662,10 @@ module fw_cfg
     o_cmd_start || o_cmd_stop || o_cmd_abort || o_cmd_round |=>
       !(o_cmd_start || o_cmd_stop || o_cmd_abort || o_cmd_round))
   else $error("fw_cfg: command longer than one cycle");
+
+  a_idle_entry_flag : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    idle_entry |=> idle_flag_r && (idle_count_r != '0))
+  else $error("fw_cfg: deep-idle entry not recorded");
 
   a_ts_level_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(i_tbase_status.ts_level) <= TS_DEPTH)

@@ -4,34 +4,37 @@
 
 module fw_cfg_irq
   import fw_pkg::*;
-(
-  input  logic                i_clk,
-  input  logic                i_rst_n,
-  input  logic [ NUM_IRQ-1:0] i_events,
-  input  logic [NUM_LATE-1:0] i_late,
-  input  logic                i_overrun,
-  input  logic                i_csync_error,
-  input  logic [ NUM_IRQ-1:0] i_raw_clear,
-  input  logic                i_enable_write,
-  input  logic [ NUM_IRQ-1:0] i_enable_wdata,
-  input  logic                i_late_count_clear,
-  input  logic [NUM_LATE-1:0] i_late_cause_clear,
-  input  logic                i_overrun_clear,
-  input  logic                i_csync_err_clear,
-  output logic [ NUM_IRQ-1:0] o_raw,
-  output logic [ NUM_IRQ-1:0] o_enable,
-  output logic [ COUNT_W-1:0] o_late_count,
-  output logic [NUM_LATE-1:0] o_late_cause,
-  output logic [ COUNT_W-1:0] o_overrun_count,
-  output logic [ COUNT_W-1:0] o_csync_err_count,
-  output logic                o_irq
+#(
+  parameter int CSYNC_ERR_W = 3
+) (
+  input  logic                   i_clk,
+  input  logic                   i_rst_n,
+  input  logic [    NUM_IRQ-1:0] i_events,
+  input  logic [   NUM_LATE-1:0] i_late,
+  input  logic                   i_overrun,
+  input  logic [CSYNC_ERR_W-1:0] i_csync_errors,
+  input  logic [    NUM_IRQ-1:0] i_raw_clear,
+  input  logic                   i_enable_write,
+  input  logic [    NUM_IRQ-1:0] i_enable_wdata,
+  input  logic                   i_late_count_clear,
+  input  logic [   NUM_LATE-1:0] i_late_cause_clear,
+  input  logic                   i_overrun_clear,
+  input  logic                   i_csync_err_clear,
+  output logic [    NUM_IRQ-1:0] o_raw,
+  output logic [    NUM_IRQ-1:0] o_enable,
+  output logic [    COUNT_W-1:0] o_late_count,
+  output logic [   NUM_LATE-1:0] o_late_cause,
+  output logic [    COUNT_W-1:0] o_overrun_count,
+  output logic [    COUNT_W-1:0] o_csync_err_count,
+  output logic                   o_irq
 );
 
   localparam int LATE_SUM_W = $clog2(NUM_LATE + 1);
+  localparam int STEP_W = (CSYNC_ERR_W > LATE_SUM_W) ? CSYNC_ERR_W : LATE_SUM_W;
 
   // Add and clamp at all ones
   function automatic logic [COUNT_W-1:0] saturate_add(input logic [COUNT_W-1:0] count,
-                                                      input logic [LATE_SUM_W-1:0] step);
+                                                      input logic [STEP_W-1:0] step);
     logic [COUNT_W:0] sum;
     sum = {1'b0, count} + (COUNT_W + 1)'(step);
     return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
@@ -112,7 +115,7 @@ module fw_cfg_irq
           i_overrun_clear ? '0 : overrun_count_r, LATE_SUM_W'(i_overrun)
       );
       csync_err_count_r <= saturate_add(
-          i_csync_err_clear ? '0 : csync_err_count_r, LATE_SUM_W'(i_csync_error)
+          i_csync_err_clear ? '0 : csync_err_count_r, STEP_W'(i_csync_errors)
       );
     end
   end
@@ -137,6 +140,11 @@ module fw_cfg_irq
   a_late_saturates : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (late_count_r == '1) && !i_late_count_clear |=> (late_count_r == '1))
   else $error("fw_cfg_irq: LATE_COUNT wrapped");
+
+  a_csync_err_step : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_csync_err_clear && (csync_err_count_r[COUNT_W-1:STEP_W] != '1)
+    |=> (csync_err_count_r == $past(csync_err_count_r) + COUNT_W'($past(i_csync_errors))))
+  else $error("fw_cfg_irq: CSYNC_ERR_CNT missed errors of one cycle");
   // verilog_format: on
 `endif
 

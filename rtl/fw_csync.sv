@@ -8,31 +8,32 @@ module fw_csync
 #(
     parameter int MAX_DEV = 8
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_cen_round,
-    input  csync_cfg_t                  i_cfg,
-    input  logic                        i_start_req,
-    input  logic                        i_frame_busy,
-    input  logic                        i_flush,
-    input  logic                        i_frame_end,
-    input  logic                        i_cmd_round,
-    output logic                        o_fs_notice,
-    output logic          [   FT_W-1:0] o_fs_lead,
-    output logic                        o_fs_pending,
-    output logic                        o_fs_strobe,
-    output logic          [ CODE_W-1:0] o_fs_code,
-    output logic                        o_dn_level,
-    output logic          [ CODE_W-1:0] o_dn_code,
-    input  logic          [THERM_W-1:0] i_dn_therm,
-    input  logic          [THERM_W-1:0] i_up_therm,
-    output logic                        o_up_echo_en,
-    output logic                        o_overrun,
-    output logic                        o_done,
-    output logic                        o_error,
-    output logic                        o_round_active,
-    output logic                        o_link_activity,
-    output csync_status_t               o_status
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_cen_round,
+    input  csync_cfg_t                        i_cfg,
+    input  logic                              i_start_req,
+    input  logic                              i_frame_busy,
+    input  logic                              i_flush,
+    input  logic                              i_frame_end,
+    input  logic                              i_cmd_round,
+    output logic                              o_fs_notice,
+    output logic          [         FT_W-1:0] o_fs_lead,
+    output logic                              o_fs_pending,
+    output logic                              o_fs_strobe,
+    output logic          [       CODE_W-1:0] o_fs_code,
+    output logic                              o_dn_level,
+    output logic          [       CODE_W-1:0] o_dn_code,
+    input  logic          [      THERM_W-1:0] i_dn_therm,
+    input  logic          [      THERM_W-1:0] i_up_therm,
+    output logic                              o_up_echo_en,
+    output logic                              o_overrun,
+    output logic                              o_done,
+    output logic                              o_error,
+    output logic          [ERROR_COUNT_W-1:0] o_error_count,
+    output logic                              o_round_active,
+    output logic                              o_link_activity,
+    output csync_status_t                     o_status
 );
 
   logic is_slave;
@@ -100,6 +101,8 @@ module fw_csync
   // ==========================================================================
 
   logic    up_rise;
+  logic    up_raw_stuck;
+  logic    up_stuck;
   symbol_t up_raw;
   symbol_t up_symbol;
 
@@ -109,6 +112,7 @@ module fw_csync
       .i_therm (i_up_therm),
       .i_now   (now_r),
       .o_rise  (up_rise),
+      .o_stuck (up_raw_stuck),
       .o_symbol(up_raw)
   );
 
@@ -116,6 +120,8 @@ module fw_csync
     up_symbol       = up_raw;
     up_symbol.valid = up_raw.valid && is_slave;
   end
+
+  assign up_stuck = up_raw_stuck && is_slave;
 
   assign o_link_activity = up_rise && is_slave;
 
@@ -175,6 +181,7 @@ module fw_csync
       .i_guard        (guard),
       .i_accept       (accept),
       .i_symbol       (up_symbol),
+      .i_stuck        (up_stuck),
       .i_phi          (phi_used),
       .i_qcyc         (qcyc_r),
       .i_qcode        (qcode_r),
@@ -194,6 +201,8 @@ module fw_csync
 
   symbol_t                    echo_symbol;
   logic                       unused_echo_rise;
+  logic                       echo_raw_stuck;
+  logic                       echo_stuck;
   logic                       err_up;
   logic                       err_dn;
   launch_t                    round_launch;
@@ -211,6 +220,7 @@ module fw_csync
       .i_therm (i_dn_therm),
       .i_now   (now_r),
       .o_rise  (unused_echo_rise),
+      .o_stuck (echo_raw_stuck),
       .o_symbol(echo_symbol)
   );
 
@@ -227,12 +237,15 @@ module fw_csync
       .i_qcyc         (qcyc_r),
       .i_qcode        (qcode_r),
       .i_up           (up_symbol),
+      .i_up_stuck     (up_stuck),
       .i_echo         (echo_symbol),
+      .i_echo_stuck   (echo_raw_stuck),
       .o_active       (round_busy),
       .o_end          (round_end),
       .o_end_error    (round_end_error),
       .o_err_up       (err_up),
       .o_err_dn       (err_dn),
+      .o_echo_stuck   (echo_stuck),
       .o_launch       (round_launch),
       .o_clear        (sums_clear),
       .o_up_valid     (up_valid),
@@ -286,9 +299,28 @@ module fw_csync
   // Events and status
   // ==========================================================================
 
+  logic echo_error_early_r;
+  logic echo_error_r;
+
+  // The stuck echo error runs on the free-running clock, because its pulse
+  // can come in the cycle after the round end, when the round clock may
+  // already be stopped.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      echo_error_early_r <= 1'b0;
+      echo_error_r       <= 1'b0;
+    end else begin
+      echo_error_early_r <= echo_stuck;
+      echo_error_r       <= echo_error_early_r;
+    end
+  end
+
   assign o_done         = round_end;
-  assign o_error        = fs_error || ctrl_error || round_end_error;
+  assign o_error        = fs_error || ctrl_error || echo_error_r || round_end_error;
   assign o_round_active = start_pending || round_busy || round_end;
+
+  assign o_error_count = ERROR_COUNT_W'(fs_error) + ERROR_COUNT_W'(ctrl_error)
+      + ERROR_COUNT_W'(echo_error_r) + ERROR_COUNT_W'(round_end_error);
 
   always_comb begin
     o_status             = '0;
@@ -320,6 +352,14 @@ module fw_csync
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(fs_forward.valid && round_forward.valid))
   else $error("fw_csync: FS and ROUND forwarded in one cycle");
+
+  a_error_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_error == (o_error_count != '0))
+  else $error("fw_csync: error pulse and error count disagree");
+
+  a_upstream_error_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fs_error && ctrl_error))
+  else $error("fw_csync: FS reject and upstream error in one cycle");
 
   a_echo_in_round :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_up_echo_en |-> o_round_active)

@@ -15,6 +15,7 @@ module fw_csync_ctrl
     input  logic                      i_guard,
     input  logic                      i_accept,
     input  symbol_t                   i_symbol,
+    input  logic                      i_stuck,
     input  logic        [  PHI_W-1:0] i_phi,
     input  logic signed [ QCYC_W-1:0] i_qcyc,
     input  logic        [ CODE_W-1:0] i_qcode,
@@ -158,18 +159,19 @@ module fw_csync_ctrl
   assign unused_bits = ^{i_symbol.width, snapped[FRAC_W-1:0], i_cfg.position, i_cfg.fs_latency};
 
   // ==========================================================================
-  // Symbol errors outside a round
+  // Upstream errors
   // ==========================================================================
 
   logic error_early_r;
   logic error_r;
 
+  // A stuck wire is reported in a round too, where it also fails the round
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       error_early_r <= 1'b0;
       error_r       <= 1'b0;
     end else begin
-      error_early_r <= reject_slave || bad_symbol;
+      error_early_r <= reject_slave || bad_symbol || (i_stuck && is_slave);
       error_r       <= error_early_r;
     end
   end

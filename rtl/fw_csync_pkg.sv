@@ -28,7 +28,6 @@ package fw_csync_pkg;
   localparam int WIDTH_ROUND = 4;
   localparam int WIDTH_FS = 6;
   localparam int WIDTH_TOL = 256;
-  localparam int WIDTH_LONG = 24;
   localparam int PULSE_W = 14;
 
   // ==========================================================================
@@ -55,6 +54,14 @@ package fw_csync_pkg;
   localparam int MEAN_SHIFT = 7;
   localparam int OFFSET_W = 16;
   localparam int QCYC_W = 6;
+
+  // ==========================================================================
+  // Errors
+  // ==========================================================================
+
+  // FS reject, upstream symbol or stuck wire, stuck echo, failed round
+  localparam int ERROR_SOURCES = 4;
+  localparam int ERROR_COUNT_W = $clog2(ERROR_SOURCES + 1);
 
   // ==========================================================================
   // Symbols

@@ -18,12 +18,15 @@ module fw_csync_round
     input  logic signed [  QCYC_W-1:0] i_qcyc,
     input  logic        [  CODE_W-1:0] i_qcode,
     input  symbol_t                    i_up,
+    input  logic                       i_up_stuck,
     input  symbol_t                    i_echo,
+    input  logic                       i_echo_stuck,
     output logic                       o_active,
     output logic                       o_end,
     output logic                       o_end_error,
     output logic                       o_err_up,
     output logic                       o_err_dn,
+    output logic                       o_echo_stuck,
     output launch_t                    o_launch,
     output logic                       o_clear,
     output logic                       o_up_valid,
@@ -320,6 +323,13 @@ module fw_csync_round
   // Errors
   // ==========================================================================
 
+  logic up_stuck_event;
+  logic echo_stuck_event;
+
+  assign up_stuck_event   = active_r && up_side && i_up_stuck;
+  assign echo_stuck_event = active_r && dn_side && i_echo_stuck;
+  assign o_echo_stuck     = echo_stuck_event;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       up_next_r <= '0;
@@ -337,7 +347,11 @@ module fw_csync_round
           err_up_r <= 1'b1;
         end
       end
-      if ((echo_event && !echo_good) || (echo_close && cur_valid_r && !cur_seen_r)) begin
+      if (up_stuck_event) begin
+        err_up_r <= 1'b1;
+      end
+      if ((echo_event && !echo_good) || (echo_close && cur_valid_r && !cur_seen_r)
+          || echo_stuck_event) begin
         err_dn_r <= 1'b1;
       end
     end

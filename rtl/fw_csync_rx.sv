@@ -11,6 +11,7 @@ module fw_csync_rx
     input  logic    [THERM_W-1:0] i_therm,
     input  logic    [CYCLE_W-1:0] i_now,
     output logic                  o_rise,
+    output logic                  o_stuck,
     output symbol_t               o_symbol
 );
 
@@ -23,6 +24,11 @@ module fw_csync_rx
   localparam logic [PULSE_W-1:0] FS_MIN = PULSE_W'(WIDTH_FS * 512 - WIDTH_TOL);
   localparam logic [PULSE_W-1:0] FS_MAX = PULSE_W'(WIDTH_FS * 512 + WIDTH_TOL);
 
+  localparam int LONGEST = WIDTH_FS * 512 + WIDTH_TOL;
+  localparam int LONG_CYCLES = LONGEST / 512;
+  localparam int LONG_ONES = (LONGEST % 512) / 64;
+  localparam int HIGH_W = $clog2(LONG_CYCLES + 1);
+
   // ==========================================================================
   // Stage 1: sampler vector and edge reading
   // ==========================================================================
@@ -33,6 +39,7 @@ module fw_csync_rx
   logic               edge_fall;
   logic [ ONES_W-1:0] ones;
   logic [ ONES_W-1:0] bin_count;
+  logic               rise_early;
   logic [LTIME_W-1:0] edge_time;
 
   // The last level resets high so that a pulse already on the wire when
@@ -54,9 +61,10 @@ module fw_csync_rx
     end
   end
 
-  assign edge_rise = !last_r && therm_r[THERM_W-1];
-  assign edge_fall = last_r && !therm_r[THERM_W-1];
-  assign bin_count = edge_rise ? ones : ONES_W'(THERM_W) - ones;
+  assign edge_rise  = !last_r && therm_r[THERM_W-1];
+  assign edge_fall  = last_r && !therm_r[THERM_W-1];
+  assign bin_count  = edge_rise ? ones : ONES_W'(THERM_W) - ones;
+  assign rise_early = (ones > ONES_W'(LONG_ONES));
 
   // The vector in register now belongs to cycle i_now - 1, and its bit 0
   // sampled the wire PHY_RX_LAT cycles before that. A full vector puts the
@@ -75,12 +83,13 @@ module fw_csync_rx
 
   logic               rise_r;
   logic               fall_r;
+  logic               rise_early_r;
   logic [LTIME_W-1:0] edge_time_r;
   logic               high_r;
-  logic [        4:0] high_cycles_r;
+  logic [ HIGH_W-1:0] high_cycles_r;
   logic [LTIME_W-1:0] rise_time_r;
+  logic               stuck;
   logic [PULSE_W-1:0] width;
-  logic               too_long;
   sym_e               kind;
 
   always_ff @(posedge i_clk) begin
@@ -94,33 +103,37 @@ module fw_csync_rx
   end
 
   always_ff @(posedge i_clk) begin
-    edge_time_r <= edge_time;
+    edge_time_r  <= edge_time;
+    rise_early_r <= rise_early;
     if (rise_r) begin
       rise_time_r <= edge_time_r;
     end
   end
 
+  // A pulse is stuck once even a falling edge in the next vector would make
+  // it wider than an FS. That vector comes LONG_CYCLES after the rising edge
+  // when the rising vector holds more than LONG_ONES ones, and one later
+  // otherwise, so the count of an early edge starts at one. The pulse is
+  // dropped there, and its falling edge finds high_r low and makes nothing.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       high_r        <= 1'b0;
       high_cycles_r <= '0;
     end else if (rise_r) begin
       high_r        <= 1'b1;
-      high_cycles_r <= '0;
-    end else if (fall_r) begin
+      high_cycles_r <= HIGH_W'(rise_early_r);
+    end else if (fall_r || stuck) begin
       high_r <= 1'b0;
-    end else if (high_r && (high_cycles_r != '1)) begin
+    end else if (high_r) begin
       high_cycles_r <= high_cycles_r + 1'b1;
     end
   end
 
-  assign width    = edge_time_r[PULSE_W-1:0] - rise_time_r[PULSE_W-1:0];
-  assign too_long = (high_cycles_r >= 5'(WIDTH_LONG));
+  assign stuck = high_r && !fall_r && (high_cycles_r == HIGH_W'(LONG_CYCLES));
+  assign width = edge_time_r[PULSE_W-1:0] - rise_time_r[PULSE_W-1:0];
 
   always_comb begin
-    if (too_long) begin
-      kind = SYM_BAD;
-    end else if ((width >= PROBE_MIN) && (width <= PROBE_MAX)) begin
+    if ((width >= PROBE_MIN) && (width <= PROBE_MAX)) begin
       kind = SYM_PROBE;
     end else if ((width >= ROUND_MIN) && (width <= ROUND_MAX)) begin
       kind = SYM_ROUND;
@@ -136,6 +149,7 @@ module fw_csync_rx
   // ==========================================================================
 
   logic               sym_valid_r;
+  logic               stuck_r;
   sym_e               sym_kind_r;
   logic [LTIME_W-1:0] sym_rise_r;
   logic [PULSE_W-1:0] sym_width_r;
@@ -143,8 +157,10 @@ module fw_csync_rx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sym_valid_r <= 1'b0;
+      stuck_r     <= 1'b0;
     end else begin
       sym_valid_r <= fall_r && high_r;
+      stuck_r     <= stuck;
     end
   end
 
@@ -157,6 +173,7 @@ module fw_csync_rx
   end
 
   assign o_rise         = rise_r;
+  assign o_stuck        = stuck_r;
   assign o_symbol.valid = sym_valid_r;
   assign o_symbol.kind  = sym_kind_r;
   assign o_symbol.rise  = sym_rise_r;
@@ -174,6 +191,16 @@ module fw_csync_rx
   a_rise_pairs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rise_r |-> !high_r)
   else $error("fw_csync_rx: rising edge while the pulse is high");
+
+  a_stuck_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    high_r |-> (high_cycles_r <= HIGH_W'(LONG_CYCLES)))
+  else $error("fw_csync_rx: pulse kept past the stuck limit");
+
+  a_symbol_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sym_valid_r |-> (sym_width_r < PULSE_W'(LONGEST + 512)))
+  else $error("fw_csync_rx: symbol wider than a stuck pulse");
 
   a_bin_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

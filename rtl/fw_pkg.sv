@@ -131,6 +131,9 @@ package fw_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_TS_INFO        = 13'h0C4;
   localparam logic [APB_ADDR_W-1:0] REG_TS_POP         = 13'h0C8;
 
+  localparam logic [APB_ADDR_W-1:0] REG_DEEP_IDLE_FLAG = 13'h0D0;
+  localparam logic [APB_ADDR_W-1:0] REG_DEEP_IDLE_CNT  = 13'h0D4;
+
   localparam logic [APB_ADDR_W-1:0] REG_SF_BASE        = 13'h100;
   localparam int                    SF_STRIDE          = 16;
   localparam logic [3:0]            SF_RANGE           = 4'h0;
@@ -368,7 +371,7 @@ package fw_pkg;
     logic [NUM_DOMAINS-1:0] ack;
     logic [NUM_DOMAINS-1:0] settled;
     logic [NUM_DOMAINS-1:0] error;
-    logic                   deep_idle;
+    logic                   deep_idle_entry;
   } pwr_status_t;
 
   typedef struct packed {

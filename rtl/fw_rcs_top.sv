@@ -4,6 +4,7 @@
 
 module fw_rcs_top
   import fw_pkg::*;
+  import fw_csync_pkg::ERROR_COUNT_W;
 #(
   parameter int NUM_TX       = 4,
   parameter int MAX_DEV      = 8,
@@ -33,6 +34,9 @@ module fw_rcs_top
   // PLL modulator
   output logic [FCW_W-1:0]                     o_fcw,
   output logic                                 o_fcw_valid,
+  output logic                                 o_fcw_start,
+  output logic                                 o_fcw_ramp,
+  output logic [PROFILE_IDX_W-1:0]             o_fcw_profile,
 
   // Transmitters and receive chain
   output logic [NUM_TX-1:0]                    o_tx_en,
@@ -103,6 +107,7 @@ module fw_rcs_top
   logic                                overrun;
   logic                                csync_done;
   logic                                csync_error;
+  logic [ERROR_COUNT_W-1:0]            csync_errors;
   logic                                round_active;
   logic                                link_activity;
   logic                                pwr_error;
@@ -132,7 +137,8 @@ module fw_rcs_top
     .MAX_DEV      (MAX_DEV),
     .NUM_PROFILES (NUM_PROFILES),
     .TABLE_DEPTH  (TABLE_DEPTH),
-    .TS_DEPTH     (TS_DEPTH)
+    .TS_DEPTH     (TS_DEPTH),
+    .CSYNC_ERR_W  (ERROR_COUNT_W)
   ) u_cfg (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
@@ -162,7 +168,7 @@ module fw_rcs_top
     .i_irq_events     (irq_events),
     .i_late           (late),
     .i_overrun        (overrun),
-    .i_csync_error    (csync_error),
+    .i_csync_errors   (csync_errors),
     .i_sched_status   (sched_status),
     .i_csync_status   (csync_status),
     .i_pwr_status     (pwr_status),
@@ -245,6 +251,9 @@ module fw_rcs_top
     .i_pll_settled (settled[DOM_PLL]),
     .o_fcw         (o_fcw),
     .o_fcw_valid   (o_fcw_valid),
+    .o_fcw_start   (o_fcw_start),
+    .o_fcw_ramp    (o_fcw_ramp),
+    .o_fcw_profile (o_fcw_profile),
     .o_late_return (late[LATE_RETURN]),
     .o_late_pll    (late[LATE_PLL])
   );
@@ -305,6 +314,7 @@ module fw_rcs_top
     .o_overrun       (overrun),
     .o_done          (csync_done),
     .o_error         (csync_error),
+    .o_error_count   (csync_errors),
     .o_round_active  (round_active),
     .o_link_activity (link_activity),
     .o_status        (csync_status)

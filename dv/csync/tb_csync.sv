@@ -33,6 +33,9 @@ module tb_csync
   localparam longint FS_WIDTH     = 6;
   localparam longint FRAME_CYCLES = 200;
   localparam longint ECHO_ON      = 12;
+  localparam longint FS_LONGEST   = 3328;
+  localparam int     RX_STUCK     = 3;
+  localparam int     ERRORS_W     = fw_csync_pkg::ERROR_COUNT_W;
   // verilog_format: on
 
   // ==========================================================================
@@ -60,6 +63,7 @@ module tb_csync
   logic                        overrun;
   logic                        done;
   logic                        error;
+  logic         [ERRORS_W-1:0] error_count;
   logic                        round_active;
   logic                        link_activity;
   csync_status_t               status;
@@ -89,6 +93,7 @@ module tb_csync
     .o_overrun      (overrun),
     .o_done         (done),
     .o_error        (error),
+    .o_error_count  (error_count),
     .o_round_active (round_active),
     .o_link_activity(link_activity),
     .o_status       (status)
@@ -243,6 +248,60 @@ module tb_csync
   longint frame_request_cycle = -1;
   bit     round_held = 1'b0;
 
+  // Errors of one cycle add up
+  function automatic void add_error(longint at_cycle);
+    if (expect_error.exists(at_cycle)) expect_error[at_cycle]++;
+    else expect_error[at_cycle] = 1;
+  endfunction
+
+  function automatic int expected_errors(longint at_cycle);
+    return expect_error.exists(at_cycle) ? expect_error[at_cycle] : 0;
+  endfunction
+
+  // A pulse is stuck in the first vector d after its rising vector c, with n
+  // ones, for which 512(d - c) + 64n > 3328, if bit 7 of that vector is still
+  // 1. Its falling edge then makes nothing.
+  bit     rx_high      [2] = '{1'b0, 1'b0};
+  bit     rx_stuck     [2] = '{1'b0, 1'b0};
+  longint rx_rise_cycle[2];
+  int     rx_rise_ones [2];
+  longint stuck_seen   [2] [$];
+
+  function automatic longint stuck_cycle(longint rise_cycle, int ones);
+    longint vector_cycle;
+    vector_cycle = rise_cycle + 1;
+    while (512 * (vector_cycle - rise_cycle) + 64 * longint'(ones) <= FS_LONGEST) vector_cycle++;
+    return vector_cycle;
+  endfunction
+
+  function automatic int track_stuck(int side, longint at_cycle, logic [THERM_W-1:0] vector,
+                                     int result);
+    bit was_stuck;
+    if (result == RX_RISE) begin
+      rx_high[side]       = 1'b1;
+      rx_stuck[side]      = 1'b0;
+      rx_rise_cycle[side] = at_cycle;
+      rx_rise_ones[side]  = $countones(vector);
+      return result;
+    end
+    if (result == RX_PULSE) begin
+      was_stuck      = rx_stuck[side];
+      rx_high[side]  = 1'b0;
+      rx_stuck[side] = 1'b0;
+      return was_stuck ? RX_NONE : RX_PULSE;
+    end
+    if (rx_high[side] && !rx_stuck[side] && vector[THERM_W-1] &&
+        at_cycle == stuck_cycle(rx_rise_cycle[side], rx_rise_ones[side])) begin
+      rx_stuck[side] = 1'b1;
+      stuck_seen[side].push_back(at_cycle);
+      $display("stuck pulse on the %s wire: rising vector %0d with %0d ones, decided in %0d",
+               (side == 0) ? "upstream" : "echo", rx_rise_cycle[side], rx_rise_ones[side],
+               at_cycle);
+      return RX_STUCK;
+    end
+    return result;
+  endfunction
+
   // Expected launches on the down wire, in order
   typedef struct {
     longint rise_cycle;
@@ -341,7 +400,7 @@ module tb_csync
     ref_in_round = 1'b0;
     expect_done[cycle] = 1;
     if (up_error || dn_error) begin
-      expect_error[cycle] = 1;
+      add_error(cycle);
       rounds_errored++;
     end
     rounds_done++;
@@ -375,8 +434,16 @@ module tb_csync
     int     symbol;
     longint grid;
     if (is_master) return;
-    result = fw_chain_rx_vector(0, at_cycle, int'(vector));
+    result = track_stuck(0, at_cycle, vector, fw_chain_rx_vector(0, at_cycle, int'(vector)));
     if (result == RX_RISE) expect_activity[at_cycle+2] = 1;
+
+    // A stuck pulse is reported at once, and in a round it fails the side
+    if (result == RX_STUCK) begin
+      add_error(at_cycle + 5);
+      rise = fw_chain_rx_rise(0);
+      if (ref_in_round) fw_chain_up_pulse(rise, rise + 4 * FS_LONGEST);
+      return;
+    end
     if (result != RX_PULSE) return;
     rise   = fw_chain_rx_rise(0);
     fall   = fw_chain_rx_fall(0);
@@ -385,7 +452,7 @@ module tb_csync
     if (symbol == SYM_FS) begin
       if (frame_pending_or_running(at_cycle + 3)) begin
         expect_overrun[at_cycle+5] = 1;
-        expect_error[at_cycle+5]   = 1;
+        add_error(at_cycle + 5);
       end else begin
         if (ref_in_round) abort_round(at_cycle + 3);
         grid = fw_chain_snap(rise, ref_phi);
@@ -395,7 +462,7 @@ module tb_csync
       fw_chain_up_pulse(rise, fall);
     end else if (symbol == SYM_ROUND) begin
       if (frame_pending_or_running(at_cycle + 3)) begin
-        expect_error[at_cycle+5] = 1;
+        add_error(at_cycle + 5);
       end else begin
         grid = fw_chain_snap(rise, ref_phi);
         expect_echo_on = at_cycle + 4;
@@ -403,16 +470,44 @@ module tb_csync
         expect_echo_off = ref_round_end;
       end
     end else if (symbol == SYM_ERROR) begin
-      expect_error[at_cycle+5] = 1;
+      add_error(at_cycle + 5);
     end
   endfunction
 
   function automatic void reference_echo(longint at_cycle, logic [THERM_W-1:0] vector);
     int result;
-    result = fw_chain_rx_vector(1, at_cycle, int'(vector));
+    result = track_stuck(1, at_cycle, vector, fw_chain_rx_vector(1, at_cycle, int'(vector)));
+
+    // The echo wire is judged only in a round on a device with a downstream side
+    if (result == RX_STUCK && ref_in_round && !cfg.last) begin
+      add_error(at_cycle + 5);
+      fw_chain_dn_pulse(fw_chain_rx_rise(1), fw_chain_rx_rise(1) + 4 * FS_LONGEST);
+    end
     if (result == RX_PULSE && ref_in_round) begin
       fw_chain_dn_pulse(fw_chain_rx_rise(1), fw_chain_rx_fall(1));
     end
+  endfunction
+
+  // Stuck-high windows at the sampler, in ps
+  real up_stuck_from = 0.0;
+  real up_stuck_until = 0.0;
+  real echo_stuck_from = 0.0;
+  real echo_stuck_until = 0.0;
+
+  function automatic logic [THERM_W-1:0] stick(logic [THERM_W-1:0] vector, real edge_ps,
+                                               real from_ps, real until_ps);
+    real sample_ps;
+    for (int bit_index = 0; bit_index < THERM_W; bit_index++) begin
+      sample_ps = edge_ps - real'(PHY_RX_LAT) * CYCLE_PS + real'(bit_index) * BIN_PS;
+      if (sample_ps >= from_ps && sample_ps < until_ps) vector[bit_index] = 1'b1;
+    end
+    return vector;
+  endfunction
+
+  // Sampler time at which a wire must stick so that its rising edge is read
+  // in the vector of the given cycle with the given number of ones
+  function automatic real stuck_start(longint rise_cycle, int ones);
+    return edge_time(rise_cycle) - real'(PHY_RX_LAT) * CYCLE_PS + (real'(7 - ones) + 0.5) * BIN_PS;
   endfunction
 
   // One process keeps the order: check the cycle that ended, then present
@@ -451,9 +546,11 @@ module tb_csync
       master_next_round = cycle + ROUND_PERIOD;
     end
 
-    up_vector = up_hop.down.sample(edge_time(cycle));
+    up_vector = stick(up_hop.down.sample(edge_time(cycle)), edge_time(cycle), up_stuck_from,
+                      up_stuck_until);
     dn_hop.loop_advance(edge_time(cycle) - 10.0);
-    dn_vector = dn_hop.echo.sample(edge_time(cycle));
+    dn_vector = stick(dn_hop.echo.sample(edge_time(cycle)), edge_time(cycle), echo_stuck_from,
+                      echo_stuck_until);
     up_therm <= up_vector;
     dn_therm <= dn_vector;
     if (cycle == RESET_CYCLES) begin
@@ -563,6 +660,9 @@ module tb_csync
 
   longint last_strobe = -1;
   int     strobes = 0;
+  int     errors_counted = 0;
+  longint error_cycles[$];
+  int     counted_at  [longint];
 
   // Outputs of the cycle that just ended, against the reference state
   task automatic check_outputs(longint at_cycle);
@@ -571,8 +671,16 @@ module tb_csync
       checks++;
 
       // Event pulses
-      if (error != expect_error.exists(at_cycle)) begin
-        note_error($sformatf("o_error %0d, expected %0d", error, expect_error.exists(at_cycle)));
+      if (error != (expected_errors(at_cycle) != 0) ||
+          int'(error_count) != expected_errors(at_cycle)) begin
+        note_error($sformatf("o_error %0d count %0d, expected %0d errors", error, error_count,
+                             expected_errors(at_cycle)));
+      end
+      if (error_count != 0) begin
+        errors_counted += int'(error_count);
+        error_cycles.push_back(at_cycle);
+        counted_at[at_cycle] = int'(error_count);
+        $display("cycle %0d: %0d cascade errors", at_cycle, error_count);
       end
       if (done != expect_done.exists(at_cycle)) begin
         note_error($sformatf("o_done %0d, expected %0d", done, expect_done.exists(at_cycle)));
@@ -785,6 +893,35 @@ module tb_csync
     return (target >= 256) ? (phi >= 508 && phi <= 511) : (phi >= 0 && phi <= 3);
   endfunction
 
+  // Every stuck pulse of a side has its error five cycles after its vector
+  task automatic check_stuck(int side, int count);
+    bit found;
+    if (stuck_seen[side].size() != count) begin
+      note_error($sformatf("%0d stuck pulses on side %0d, expected %0d", stuck_seen[side].size(),
+                           side, count));
+    end
+    foreach (stuck_seen[side][index]) begin
+      found = 1'b0;
+      foreach (error_cycles[error_index]) begin
+        if (error_cycles[error_index] == stuck_seen[side][index] + 5) found = 1'b1;
+      end
+      if (!found) begin
+        note_error($sformatf("no error for the stuck pulse decided in %0d",
+                             stuck_seen[side][index]));
+      end
+    end
+  endtask
+
+  // A quiet point of a probe slot, between the slot's upstream probe and
+  // the echo of the probe launched for it, in sampler time
+  function automatic real quiet_time(longint grid, int slot);
+    return edge_time(grid + 32 * longint'(slot) + 14) + rng.uniform_range(0.0, 6.0 * CYCLE_PS);
+  endfunction
+
+  function automatic real stuck_length(int shortest, int longest);
+    return real'(rng.range(shortest, longest)) * CYCLE_PS + rng.uniform_range(0.0, CYCLE_PS);
+  endfunction
+
   task automatic run_test();
     real phi_units;
     case (test_name)
@@ -879,6 +1016,140 @@ module tb_csync
         wait_cycles(200);
         slave_rounds(1, FAULT_NONE, 0);
         slave_frame();
+      end
+
+      // Upstream wire stuck high outside a round: one error, then the wire
+      // is ignored until it falls, and a round and a frame follow
+      "csync_stuck_up": begin
+        setup(1'b0, rng.uniform_range(0.0, 512.0));
+        build_hops(JITTER_PS);
+        wait_reset();
+        slave_rounds(1, FAULT_NONE, 0);
+        up_stuck_from  = edge_time(cycle + 20) + rng.uniform_range(0.0, CYCLE_PS);
+        up_stuck_until = up_stuck_from + stuck_length(10, 400);
+        while (edge_time(cycle) < up_stuck_until + 40.0 * CYCLE_PS) @(posedge clk);
+        check_stuck(0, 1);
+        slave_rounds(1, FAULT_NONE, 0);
+        slave_frame();
+        if (rounds_done != 2 || rounds_errored != 0) begin
+          note_error($sformatf("%0d rounds, %0d with errors, expected 2 and 0", rounds_done,
+                               rounds_errored));
+        end
+        if (frames_started != 1) note_error("no frame started after the wire fell");
+        if (errors_counted != 1) note_error($sformatf("%0d errors, expected 1", errors_counted));
+      end
+
+      // Echo wire stuck high in the first of two rounds, on a master for even
+      // seeds and on a slave for odd ones: the stuck error at once and the
+      // failed round at its end, then a clean round and a frame
+      "csync_stuck_echo": begin
+        bit     master;
+        longint grid;
+        master = seed % 2 == 0;
+        setup(master, master ? 0.0 : rng.uniform_range(0.0, 512.0));
+        cfg.rounds = 4'd2;
+        build_hops(JITTER_PS);
+        wait_reset();
+        if (master) begin
+          wait_cycles(20);
+          request_rounds();
+          while (!ref_in_round) @(posedge clk);
+          grid = ref_round_grid;
+        end else begin
+          grid = cycle + 40;
+          up_round(grid, FAULT_NONE, 0);
+        end
+        echo_stuck_from  = quiet_time(grid, rng.range(3, 55));
+        echo_stuck_until = echo_stuck_from + stuck_length(10, 300);
+        if (master) begin
+          wait_rounds();
+          wait_cycles(40);
+          request_frame();
+          while (cycle <= ref_frame_end + 4) @(posedge clk);
+        end else begin
+          while (cycle < grid + ROUND_END + 40) @(posedge clk);
+          up_round(grid + ROUND_PERIOD, FAULT_NONE, 0);
+          while (cycle < grid + ROUND_PERIOD + ROUND_END + 40) @(posedge clk);
+          slave_frame();
+        end
+        check_stuck(1, 1);
+        if (rounds_done != 2 || rounds_errored != 1) begin
+          note_error($sformatf("%0d rounds, %0d with errors, expected 2 and 1", rounds_done,
+                               rounds_errored));
+        end
+        if (errors_counted != 2) begin
+          note_error($sformatf("%0d errors, expected the stuck pulse and the failed round",
+                               errors_counted));
+        end
+        if (!ref_delay_valid || ref_err_dn) note_error("no clean round after the stuck echo");
+        if (frames_started != 1) note_error("no frame after the stuck echo");
+      end
+
+      // Errors that meet in one cycle: a master's stuck echo with its failed
+      // round end (seed mod 3 = 0), a slave's stuck upstream and echo wires in
+      // the middle of a round (1), and both with the failed round end (2)
+      "csync_error_pair": begin
+        int     variant;
+        int     up_ones;
+        int     echo_ones;
+        int     most;
+        longint grid;
+        longint decide;
+        variant = seed % 3;
+        setup(variant == 0, (variant == 0) ? 0.0 : rng.uniform_range(0.0, 512.0));
+        build_hops(JITTER_PS);
+        wait_reset();
+        up_ones   = rng.range(1, THERM_W);
+        echo_ones = rng.range(1, THERM_W);
+        if (variant == 0) begin
+          wait_cycles(20);
+          request_rounds();
+          while (!ref_in_round) @(posedge clk);
+          decide           = ref_round_end - 5;
+          echo_stuck_from  = stuck_start(decide - (stuck_cycle(0, echo_ones)), echo_ones);
+          echo_stuck_until = echo_stuck_from + stuck_length(10, 40);
+          wait_rounds();
+          wait_cycles(200);
+          request_rounds();
+          wait_rounds();
+          wait_cycles(40);
+          request_frame();
+          while (cycle <= ref_frame_end + 4) @(posedge clk);
+        end else begin
+          slave_rounds(1, FAULT_NONE, 0);
+          grid = cycle + 40;
+          up_round(grid, FAULT_NONE, 0);
+          if (variant == 1) begin
+            decide = grid + 32 * longint'(rng.range(4, 50)) + 24;
+          end else begin
+            while (!ref_in_round) @(posedge clk);
+            decide = ref_round_end - 5;
+          end
+          up_stuck_from    = stuck_start(decide - stuck_cycle(0, up_ones), up_ones);
+          up_stuck_until   = up_stuck_from + stuck_length(10, 40);
+          echo_stuck_from  = stuck_start(decide - stuck_cycle(0, echo_ones), echo_ones);
+          echo_stuck_until = echo_stuck_from + stuck_length(10, 40);
+          while (cycle < grid + ROUND_END + 40) @(posedge clk);
+          slave_rounds(1, FAULT_NONE, 0);
+          slave_frame();
+        end
+        most = counted_at.exists(decide + 5) ? counted_at[decide+5] : 0;
+        if (most != ((variant == 2) ? 3 : 2)) begin
+          note_error($sformatf("%0d errors in cycle %0d, expected %0d", most, decide + 5,
+                               (variant == 2) ? 3 : 2));
+        end
+        if (variant != 0) check_stuck(0, 1);
+        check_stuck(1, 1);
+        if (stuck_seen[1][0] != decide || (variant != 0 && stuck_seen[0][0] != decide)) begin
+          note_error("stuck pulses not decided in the planned vector");
+        end
+        if (rounds_errored != 1 || frames_started != 1) begin
+          note_error($sformatf("%0d rounds with errors and %0d frames, expected 1 and 1",
+                               rounds_errored, frames_started));
+        end
+        if (errors_counted != ((variant == 0) ? 2 : 3)) begin
+          note_error($sformatf("%0d errors counted", errors_counted));
+        end
       end
 
       // FS in the middle of a round aborts it
