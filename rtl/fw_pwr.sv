@@ -254,6 +254,7 @@ module fw_pwr
 
   logic                  trigger_prev_r;
   logic [IDLE_CNT_W-1:0] idle_cnt_r;
+  logic                  entry_r;
   logic                  timer_near;
   logic                  wake_event;
   logic                  quiet;
@@ -272,8 +273,10 @@ module fw_pwr
       trigger_prev_r <= 1'b0;
       idle_cnt_r     <= '0;
       deep_idle_r    <= 1'b0;
+      entry_r        <= 1'b0;
     end else begin
       trigger_prev_r <= i_trigger;
+      entry_r        <= !deep_idle_r && quiet && idle_cnt_r == '1;
 
       if (!quiet) begin
         idle_cnt_r <= '0;
@@ -301,11 +304,11 @@ module fw_pwr
   assign o_error = |dom_error_pulse;
 
   always_comb begin
-    o_status.req       = o_pwr_req;
-    o_status.ack       = ack_sync;
-    o_status.settled   = o_settled;
-    o_status.error     = dom_error;
-    o_status.deep_idle = deep_idle_r;
+    o_status.req             = o_pwr_req;
+    o_status.ack             = ack_sync;
+    o_status.settled         = o_settled;
+    o_status.error           = dom_error;
+    o_status.deep_idle_entry = entry_r;
   end
 
   // ==========================================================================
@@ -329,6 +332,9 @@ module fw_pwr
   a_cen_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_frame_busy || i_round_active |-> o_cen_sched && o_cen_chirp && o_cen_round);
+
+  a_entry_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_r == $rose(deep_idle_r));
 
   a_deep_idle_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deep_idle_r |-> !(|o_pwr_req));

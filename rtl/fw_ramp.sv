@@ -5,22 +5,25 @@
 module fw_ramp
   import fw_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_cen,
-    input  logic        [ FT_W-1:0] i_ft,
-    input  logic                    i_flush,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_cen,
+    input  logic        [         FT_W-1:0] i_ft,
+    input  logic                            i_flush,
     // The ramp reads only its own fields of the descriptor
     // verilator lint_off UNUSEDSIGNAL
-    input  chirp_desc_t             i_desc,
+    input  chirp_desc_t                     i_desc,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                    i_desc_valid,
-    output logic                    o_desc_ready,
-    input  logic                    i_pll_settled,
-    output logic        [FCW_W-1:0] o_fcw,
-    output logic                    o_fcw_valid,
-    output logic                    o_late_return,
-    output logic                    o_late_pll
+    input  logic                            i_desc_valid,
+    output logic                            o_desc_ready,
+    input  logic                            i_pll_settled,
+    output logic        [        FCW_W-1:0] o_fcw,
+    output logic                            o_fcw_valid,
+    output logic                            o_fcw_start,
+    output logic                            o_fcw_ramp,
+    output logic        [PROFILE_IDX_W-1:0] o_fcw_profile,
+    output logic                            o_late_return,
+    output logic                            o_late_pll
 );
 
   // ==========================================================================
@@ -48,70 +51,76 @@ module fw_ramp
   } ramp_op_e;
 
   typedef struct packed {
-    logic [TICK_W-1:0]  start_tick;
-    logic [TICK_W-1:0]  ramp_tick;
-    logic [TICK_W-1:0]  end_tick;
-    logic [FCW_W-1:0]   start_word;
-    logic [SLOPE_W-1:0] slope;
-    logic [FCW_W-1:0]   ret_slope;
-    logic               first_of_frame;
-    logic               last_of_frame;
+    logic [TICK_W-1:0]        start_tick;
+    logic [TICK_W-1:0]        ramp_tick;
+    logic [TICK_W-1:0]        end_tick;
+    logic [FCW_W-1:0]         start_word;
+    logic [SLOPE_W-1:0]       slope;
+    logic [FCW_W-1:0]         ret_slope;
+    logic [PROFILE_IDX_W-1:0] profile;
+    logic                     first_of_frame;
+    logic                     last_of_frame;
   } ramp_slot_t;
 
   // ==========================================================================
   // Signals
   // ==========================================================================
 
-  logic                      gclk;
+  logic                            gclk;
 
-  ramp_slot_t  [        1:0] slot_r;
-  logic        [        1:0] slot_valid_r;
-  logic                      head_r;
-  logic                      write_idx;
+  ramp_slot_t  [              1:0] slot_r;
+  logic        [              1:0] slot_valid_r;
+  logic                            head_r;
+  logic                            write_idx;
   // Not every field of the head slot is needed after its chirp starts
   // verilator lint_off UNUSEDSIGNAL
-  ramp_slot_t                head;
+  ramp_slot_t                      head;
   // verilator lint_on UNUSEDSIGNAL
-  logic                      head_valid;
+  logic                            head_valid;
 
-  logic        [   FT_W-1:0] ft_lead_r;
-  tick_phase_e               phase;
-  logic        [ TICK_W-1:0] tick;
+  logic        [         FT_W-1:0] ft_lead_r;
+  tick_phase_e                     phase;
+  logic        [       TICK_W-1:0] tick;
 
-  logic                      ramp_hit;
-  logic                      end_hit;
-  logic                      at_start;
-  logic        [        1:0] start_hit;
-  logic        [        1:0] first_hit;
-  logic        [  FCW_W-1:0] first_word;
-  ramp_op_e                  op_nxt;
+  logic                            ramp_hit;
+  logic                            end_hit;
+  logic                            at_start;
+  logic        [              1:0] start_hit;
+  logic        [              1:0] first_hit;
+  logic        [        FCW_W-1:0] first_word;
+  logic        [PROFILE_IDX_W-1:0] first_profile;
+  ramp_op_e                        op_nxt;
 
-  logic                      frame_on_r;
-  logic                      ramping_r;
-  ramp_op_e                  op_r;
-  logic                      end_r;
-  logic                      late_pending_r;
+  logic                            frame_on_r;
+  logic                            ramping_r;
+  ramp_op_e                        op_r;
+  logic                            end_r;
+  logic                            late_pending_r;
 
-  logic        [  FCW_W-1:0] work_start_r;
-  logic        [SLOPE_W-1:0] work_step_r;
-  logic        [  ACC_W-1:0] acc_r;
-  logic                      carry_r;
-  logic                      ret_up_r;
-  logic                      ret_flow_r;
-  logic        [  FCW_W-1:0] ret_sum_r;
+  logic        [        FCW_W-1:0] work_start_r;
+  logic        [      SLOPE_W-1:0] work_step_r;
+  logic        [        ACC_W-1:0] acc_r;
+  logic                            carry_r;
+  logic                            ret_up_r;
+  logic                            ret_flow_r;
+  logic        [        FCW_W-1:0] ret_sum_r;
 
-  logic        [   HALF_W:0] low_sum;
-  logic        [ HALF_W-1:0] high_sum;
-  logic        [  FCW_W-1:0] acc_word;
-  logic                      ret_up;
-  logic        [    FCW_W:0] ret_add;
-  logic        [    FCW_W:0] ret_sub;
-  logic                      ret_reached;
+  logic        [         HALF_W:0] low_sum;
+  logic        [       HALF_W-1:0] high_sum;
+  logic        [        FCW_W-1:0] acc_word;
+  logic                            ret_up;
+  logic        [          FCW_W:0] ret_add;
+  logic        [          FCW_W:0] ret_sub;
+  logic                            ret_reached;
+  logic                            ramp_start;
 
-  logic        [  FCW_W-1:0] fcw_r;
-  logic                      fcw_valid_r;
-  logic                      late_return_r;
-  logic                      late_pll_r;
+  logic        [        FCW_W-1:0] fcw_r;
+  logic                            fcw_valid_r;
+  logic                            fcw_start_r;
+  logic                            fcw_ramp_r;
+  logic        [PROFILE_IDX_W-1:0] fcw_profile_r;
+  logic                            late_return_r;
+  logic                            late_pll_r;
 
   // ==========================================================================
   // Clock gate
@@ -158,6 +167,7 @@ module fw_ramp
       slot_r[write_idx].start_word     <= i_desc.start_word;
       slot_r[write_idx].slope          <= i_desc.slope;
       slot_r[write_idx].ret_slope      <= i_desc.ret_slope;
+      slot_r[write_idx].profile        <= i_desc.profile;
       slot_r[write_idx].first_of_frame <= i_desc.first_of_frame;
       slot_r[write_idx].last_of_frame  <= i_desc.last_of_frame;
     end
@@ -192,7 +202,8 @@ module fw_ramp
     assign first_hit[s] = start_hit[s] && slot_r[s].first_of_frame;
   end
 
-  assign first_word = first_hit[0] ? slot_r[0].start_word : slot_r[1].start_word;
+  assign first_word    = first_hit[0] ? slot_r[0].start_word : slot_r[1].start_word;
+  assign first_profile = first_hit[0] ? slot_r[0].profile : slot_r[1].profile;
 
   // ==========================================================================
   // Sequencing
@@ -321,12 +332,19 @@ module fw_ramp
   // Outputs
   // ==========================================================================
 
+  // ramping_r rises in the decision of a ramp start load and falls in that of
+  // the end word, so together with OP_LOAD it marks R(n) alone
+  assign ramp_start = (op_r == OP_LOAD) && ramping_r;
+
   // Chirp 0 may arrive as late as two cycles before FT = 0, so its first
   // word bypasses the accumulator pipeline
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
       fcw_r         <= '0;
       fcw_valid_r   <= 1'b0;
+      fcw_start_r   <= 1'b0;
+      fcw_ramp_r    <= 1'b0;
+      fcw_profile_r <= '0;
       late_return_r <= 1'b0;
       late_pll_r    <= 1'b0;
     end else begin
@@ -335,11 +353,20 @@ module fw_ramp
       late_pll_r    <= 1'b0;
       if (!i_flush && (phase == PH_OUTPUT)) begin
         if (|first_hit) begin
-          fcw_r       <= first_word;
-          fcw_valid_r <= 1'b1;
+          fcw_r         <= first_word;
+          fcw_valid_r   <= 1'b1;
+          fcw_start_r   <= 1'b0;
+          fcw_ramp_r    <= 1'b0;
+          fcw_profile_r <= first_profile;
         end else if (op_r != OP_NONE) begin
           fcw_r       <= acc_word;
           fcw_valid_r <= 1'b1;
+          fcw_start_r <= ramp_start;
+          fcw_ramp_r  <= ramp_start || (op_r == OP_RAMP);
+          // A held update has no descriptor yet, so it keeps the last profile
+          if (op_r != OP_HOLD) begin
+            fcw_profile_r <= head.profile;
+          end
         end
         late_return_r <= late_pending_r;
         late_pll_r    <= (|start_hit) && !i_pll_settled;
@@ -349,6 +376,9 @@ module fw_ramp
 
   assign o_fcw         = fcw_r;
   assign o_fcw_valid   = fcw_valid_r;
+  assign o_fcw_start   = fcw_start_r;
+  assign o_fcw_ramp    = fcw_ramp_r;
+  assign o_fcw_profile = fcw_profile_r;
   assign o_late_return = late_return_r;
   assign o_late_pll    = late_pll_r;
 
@@ -387,6 +417,15 @@ module fw_ramp
   a_fcw_with_valid :
   assert property (@(posedge gclk) disable iff (!i_rst_n) (o_fcw != $past(o_fcw)) |-> o_fcw_valid)
   else $error("fw_ramp: fcw changed without fcw_valid");
+
+  a_tag_with_valid :
+  assert property (@(posedge gclk) disable iff (!i_rst_n)
+    !o_fcw_valid |-> $stable({o_fcw_start, o_fcw_ramp, o_fcw_profile}))
+  else $error("fw_ramp: tag changed without fcw_valid");
+
+  a_start_in_ramp :
+  assert property (@(posedge gclk) disable iff (!i_rst_n) o_fcw_start |-> o_fcw_ramp)
+  else $error("fw_ramp: ramp start outside the ramp");
 
   a_ramp_head :
   assert property (@(posedge gclk) disable iff (!i_rst_n) ramping_r |-> head_valid)

@@ -42,6 +42,8 @@
 #define FW_REG_PWR_IDLE       0x094u
 #define FW_REG_PWR_FORCE      0x098u
 #define FW_REG_PWR_STATUS     0x09Cu
+#define FW_REG_DEEP_IDLE_FLAG 0x0D0u
+#define FW_REG_DEEP_IDLE_CNT  0x0D4u
 
 /* Time base and timestamps */
 #define FW_REG_TIME_LO        0x0A0u
@@ -93,8 +95,10 @@
 #define FW_STATUS_COMMIT_BUSY    (1u << 4)
 #define FW_STATUS_SWAP_PENDING   (1u << 5)
 #define FW_STATUS_TABLE_BUSY     (1u << 6)
-#define FW_STATUS_DEEP_IDLE      (1u << 7)
 #define FW_STATUS_ROUND_ACTIVE   (1u << 8)
+
+/* DEEP_IDLE_FLAG bits */
+#define FW_DEEP_IDLE_ENTERED     (1u << 0)
 
 /* CFG_ERR fields */
 #define FW_CFG_ERR_RULE(v)    ((v) & 0xFu)

@@ -39,6 +39,9 @@ module tb_gate
   logic                                irq;
   logic [      FCW_W-1:0]              fcw;
   logic                                fcw_valid;
+  logic                                fcw_start;
+  logic                                fcw_ramp;
+  logic [PROFILE_IDX_W-1:0]            fcw_profile;
   logic [     NUM_TX-1:0]              tx_en;
   logic [     NUM_TX-1:0][PHASE_W-1:0] tx_phase;
   logic                                rx_en;
@@ -75,6 +78,9 @@ module tb_gate
       .i_trigger   (1'b0),
       .o_fcw       (fcw),
       .o_fcw_valid (fcw_valid),
+      .o_fcw_start (fcw_start),
+      .o_fcw_ramp  (fcw_ramp),
+      .o_fcw_profile(fcw_profile),
       .o_tx_en     (tx_en),
       .o_tx_phase  (tx_phase),
       .o_rx_en     (rx_en),
@@ -97,12 +103,15 @@ module tb_gate
   // ==========================================================================
 
   // Every output but the read data, which is only defined with o_pready
-  wire [FCW_W+NUM_TX*(PHASE_W+1)+NUM_DOMAINS+2*CODE_W+11-1:0] controls = {
+  wire [FCW_W+PROFILE_IDX_W+NUM_TX*(PHASE_W+1)+NUM_DOMAINS+2*CODE_W+13-1:0] controls = {
     pready,
     pslverr,
     irq,
     fcw,
     fcw_valid,
+    fcw_start,
+    fcw_ramp,
+    fcw_profile,
     tx_en,
     tx_phase,
     rx_en,
@@ -131,11 +140,11 @@ module tb_gate
   // Reset values from the Flatworm-RCS Interface Specification, section 13
   function automatic void check_reset_values();
     check_known("in reset");
-    if ({pready, irq, fcw_valid, tx_en, rx_en, adc_win, adc_sample, pwr_req, deep_idle,
+    if ({pready, irq, fcw_valid, fcw_start, fcw_ramp, tx_en, rx_en, adc_win, adc_sample, pwr_req, deep_idle,
          dn_level, up_echo_en, fs_strobe} !== '0) begin
       fail("an enable, request or strobe is high in reset");
     end
-    if ({fcw, tx_phase, dn_code, fs_code} !== '0) fail("a code or word is not zero in reset");
+    if ({fcw, fcw_profile, tx_phase, dn_code, fs_code} !== '0) fail("a code or word is not zero in reset");
   endfunction
 
   // ==========================================================================
