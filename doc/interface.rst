@@ -6,7 +6,8 @@ Flatworm-RCS Interface Specification
 ===================
 
 Flatworm-RCS is a chirp sequencer and cascade timing core for FMCW radar
-transceivers. It sits between an APB4 configuration bus and the analog front
+transceivers. This specification describes release 1.0, which the ID register
+reports. It sits between an APB4 configuration bus and the analog front
 end, and decides when each chirp starts, which frequency control word (FCW) the
 PLL modulator receives at every update, which transmitters fire with which
 phase, when the ADC samples, and which analog domains are powered. In a chain
@@ -174,7 +175,7 @@ The global registers are listed in the following table.
    ====== ================ ====== === ===================================================
    Offset Name             Access S   Description
    ====== ================ ====== === ===================================================
-   0x000  ID               RO         [31:16] 0x4657, [15:8] version 0x01
+   0x000  ID               RO         [31:16] 0x4657, [15:8] major 1, [7:0] minor 0
    0x004  BUILD            RO         [3:0] NUM_TX, [7:4] MAX_DEV, [15:8] NUM_PROFILES,
                                       [31:16] TABLE_DEPTH
    0x008  CTRL             WO         Commands (4.2)

@@ -77,7 +77,7 @@ module fw_cfg
   } apb_state_e;
 
   // verilog_format: off
-  localparam logic [31:0] ID_WORD    = {ID_MAGIC, ID_VERSION, 8'h00};
+  localparam logic [31:0] ID_WORD    = {ID_MAGIC, ID_MAJOR, ID_MINOR};
   localparam logic [31:0] BUILD_WORD = {16'(TABLE_DEPTH), 8'(NUM_PROFILES), 4'(MAX_DEV), 4'(NUM_TX)};
   // verilog_format: on
 

@@ -154,7 +154,8 @@ package fw_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_TABLE_BASE     = 13'h800;
 
   localparam logic [15:0]           ID_MAGIC           = 16'h4657;
-  localparam logic [7:0]            ID_VERSION         = 8'h01;
+  localparam logic [7:0]            ID_MAJOR           = 8'h01;
+  localparam logic [7:0]            ID_MINOR           = 8'h00;
 
   // ==========================================================================
   // CTRL command bits

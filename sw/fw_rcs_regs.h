@@ -79,7 +79,8 @@
 
 /* ID */
 #define FW_ID_MAGIC           0x4657u
-#define FW_ID_VERSION         0x01u
+#define FW_ID_MAJOR           0x01u
+#define FW_ID_MINOR           0x00u
 
 /* CTRL bits */
 #define FW_CTRL_START         (1u << 0)
