@@ -1,6 +1,6 @@
-==========================================================
+============================================================
 Flatworm-RCS Ramp-Linearity Calibration Engine Specification
-==========================================================
+============================================================
 
 1 Block Description
 ===================

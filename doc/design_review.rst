@@ -8,7 +8,9 @@ Flatworm-RCS Design Review
 The architecture plan was reviewed before design work by working concrete
 cases through it: operations that meet on the same state, full queues,
 errors and resets in mid-operation, and a recomputation of its budgets. A
-second pass over the plan added cases R-10 to R-15. Each finding is listed in
+second pass over the plan added cases R-10 to R-15. A review of the code before
+release 1.0 added cases C-1 to C-4, and the plan of the calibration engine was
+reviewed in the same way (CR-1 to CR-5, section 2). Each finding is listed in
 the following table with the failing case, its severity, the fix now in the
 design and the test or run that covers it. Test names are those of the
 regression lists (bench, test).
@@ -65,4 +67,48 @@ regression lists (bench, test).
    R-15  A return slope in 2^-16 units covers at most 19.7     Medium   Return slope in whole FCW units per tick       top b2b_1000, fcw_exact
          million codes in a 2 us idle, less than one normal
          ramp, so every chirp is late
+   C-1   A slave's upstream wire sticks high. A pulse is       High     A pulse is a symbol error as soon as its width csync csync_stuck_up,
+         judged only at its falling edge, so the slave never            passes the longest legal width while the wire  csync_stuck_echo,
+         sees another symbol, never starts a frame and raises           is high; the wire is then ignored until it     chain chain_stuck
+         no error                                                       falls
+   C-2   A stuck echo and a failed round end in one cycle add  Medium   CSYNC_ERR_CNT adds the number of errors of the csync csync_error_pair
+         one to CSYNC_ERR_CNT                                           cycle, saturating
+   C-3   STATUS.DEEP_IDLE and PWR_STATUS.DEEP_IDLE can never   Low      The dead fields are removed; DEEP_IDLE_FLAG    top deep_idle
+         read 1, because the APB access that reads them ends            (W1C) records every entry and DEEP_IDLE_CNT
+         deep idle first                                                counts them
+   C-4   Chain alignment was measured with +50 ps asymmetry    Medium   Chains with -50 ps on every hop and with       chain chain8_asym_neg,
+         on every hop only, while the systematic error adds             random signs and magnitudes added, 10 seeds    chain8_asym_rand; make sweep
+         up down the chain for either sign                              each, and a 100-seed sweep outside CI
+   ===== ===================================================== ======== ============================================== ===============================
+
+2 Calibration Engine
+====================
+
+The plan of the ramp-linearity calibration engine was reviewed before its
+design by working concrete cases and a numerical model of the learning rule
+with a type-II loop. Each finding is listed in the following table with the
+fix now in the engine's specification and the test that covers it.
+
+.. table:: Calibration engine findings
+
+   ===== ===================================================== ======== ============================================== ===============================
+   ID    Failing case                                          Severity Fix                                            Covered by
+   ===== ===================================================== ======== ============================================== ===============================
+   CR-1  Profile 1 with an idle of one tick starts at the      High     The sequencer marks every ramp start with      rlc rlc_b2b_profiles,
+         word where profile 0 ended. A start found from a               ``o_fcw_start``, and the engine opens a ramp   rlc_int rlc_int_conv
+         gap sees both ramps as one profile-0 ramp, corrects            on the marker
+         the second with profile 0's nodes and learns into them
+   CR-2  With n_0 held at zero, the best fit over all nodes    High     n_0 is learned from the window [0, L/2), so    rlc_conv rlc_conv_300k,
+         removes only 11 dB (2 MHz loop) and 19.5 dB (1 MHz)            the ramp's first word steps by n_0             rlc_conv_1m, rlc_conv_2m
+         of the loop's start transient
+   CR-3  A 300 kHz loop with 32 cycles of measurement latency  Medium   MEAS_LAT selects the correction added to the   rlc_conv rlc_conv_300k (LEAD
+         and 100 cycles of lead. Adding c from the lead-                measured error, LEAD alone moves the window    of 100 or more), rlc
+         shifted instant settles at 18.4 dB for every gain              position                                       rlc_meas_vs_lead
+   CR-4  LEARN switched to APPLY mid-ramp with MEAS_LAT + LEAD Medium   LEARN_BUSY stays set while a learned ramp is   rlc rlc_busy_refusal
+         of 255 cycles. A table write at E(n) + 20 is                   in flight, and table writes and CLEAR are
+         accepted, then ramp n's update overwrites it                   refused while it is set
+   CR-5  One profile with 16-update ramps every 72 cycles and  Medium   Each update is written as clamp(played value   rlc rlc_stale_updates
+         200 cycles of delay. Four ramps read node 1 before             - delta), with the played value taken from the
+         the first update lands and each subtracts its delta,           node queue, so the last write stands
+         which is unstable at a gain of 0.84
    ===== ===================================================== ======== ============================================== ===============================
