@@ -247,10 +247,9 @@ last write stands.
 
 A learned ramp is in flight from the cycle after its start update to its
 retire cycle r = s + 4 + 4N + MEAS_LAT + LEAD + 8, inclusive. In its retire
-cycle
-LEARN_COUNT counts it, and if at least one of its windows had a sample, the
-largest |S_k| of its windows, saturated to 2^32 - 1, is written to RESIDUAL
-and its profile to RESID_INFO. CONVERGED is raised then if RESIDUAL is at or
+cycle LEARN_COUNT counts it, and if at least one of its windows had a sample,
+the largest magnitude of S_k over its windows, saturated to 2^32 - 1, is
+written to RESIDUAL and its profile to RESID_INFO. CONVERGED is raised then if RESIDUAL is at or
 below CONV_THRESH. A learned ramp without any sample leaves RESIDUAL unchanged
 and raises no CONVERGED. The new values are visible from the retire cycle + 1.
 

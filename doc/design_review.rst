@@ -97,14 +97,15 @@ fix now in the engine's specification and the test that covers it.
    CR-1  Profile 1 with an idle of one tick starts at the      High     The sequencer marks every ramp start with      rlc rlc_b2b_profiles,
          word where profile 0 ended. A start found from a               ``o_fcw_start``, and the engine opens a ramp   rlc_int rlc_int_conv
          gap sees both ramps as one profile-0 ramp, corrects            on the marker
-         the second with profile 0's nodes and learns into them
+         the second with profile 0's nodes and learns into
+         them
    CR-2  With n_0 held at zero, the best fit over all nodes    High     n_0 is learned from the window [0, L/2), so    rlc_conv rlc_conv_300k,
          removes only 11 dB (2 MHz loop) and 19.5 dB (1 MHz)            the ramp's first word steps by n_0             rlc_conv_1m, rlc_conv_2m
          of the loop's start transient
    CR-3  A 300 kHz loop with 32 cycles of measurement latency  Medium   MEAS_LAT selects the correction added to the   rlc_conv rlc_conv_300k (LEAD
          and 100 cycles of lead. Adding c from the lead-                measured error, LEAD alone moves the window    of 100 or more), rlc
          shifted instant settles at 18.4 dB for every gain              position                                       rlc_meas_vs_lead
-   CR-4  LEARN switched to APPLY mid-ramp with MEAS_LAT + LEAD Medium   LEARN_BUSY stays set while a learned ramp is   rlc rlc_busy_refusal
+   CR-4  LEARN switched to APPLY mid-ramp, MEAS_LAT + LEAD     Medium   LEARN_BUSY stays set while a learned ramp is   rlc rlc_busy_refusal
          of 255 cycles. A table write at E(n) + 20 is                   in flight, and table writes and CLEAR are
          accepted, then ramp n's update overwrites it                   refused while it is set
    CR-5  One profile with 16-update ramps every 72 cycles and  Medium   Each update is written as clamp(played value   rlc rlc_stale_updates
