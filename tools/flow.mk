@@ -23,9 +23,10 @@ SIM_VCD_PARAM   = -G $(1)
 # Elaboration check
 # ============================================================================
 
-ELAB_CMD        = gatesyn lint --top $(TOP) --rules chip --no-latches \
+# $(1) top, $(2) file list
+ELAB_CMD        = gatesyn lint --top $(1) --rules chip --no-latches \
                   --blackbox fw_clkgate --blackbox $(RAM_MACRO) \
-                  --ours $(RAM_MODEL) -f $(RTL_F)
+                  --ours $(RAM_MODEL) -f $(2)
 ELAB_PARAM      = -G $(1)
 
 # Warnings fail the check too, unless elab_waivers.txt waives them
