@@ -7,6 +7,7 @@ SHELL        := /bin/bash
 
 TOP          := fw_rcs_top
 RTL_F        := rtl/rcs.f
+RLC_TOP      := fw_rlc_top
 RLC_F        := rtl/rlc.f
 RAM_MACRO    := fakeram7_256x32
 RAM_MODEL    := dv/models/$(RAM_MACRO).sv
@@ -90,6 +91,7 @@ RLC_PARAMS_small   := NUM_PROFILES=4
 BENCH_C_top     := dv/model/fw_model.c dv/model/fw_model_pwr.c dv/model/fw_model_ts.c
 BENCH_C_csync   := dv/model/fw_chain_model.c
 BENCH_C_chain   := dv/model/fw_chain_model.c
+BENCH_C_rlc     := dv/model/fw_rlc_model.c
 
 # The proved properties also run in the top-level simulations
 BENCH_F_top     := -f dv/formal_binds.f
@@ -115,7 +117,7 @@ COV_DIR         := build/coverage
 COV_BUILD        = verilator --binary --timing --timescale 1ps/1fs --assert \
                      --coverage-line --coverage-user -Wno-fatal -Wno-lint \
                      -Wno-style --top-module {top} {params} -Mdir {dir} -o sim \
-                     -j {jobs} -CFLAGS '{cflags}' {sources} -f dv/cover.f
+                     -j {jobs} -CFLAGS '{cflags}' {sources} -f $(COV_COVER)
 COV_PARAM        = -G{name}={value}
 
 COV_CFLAGS_top   := -O1
@@ -129,16 +131,32 @@ COV_GROUPS_top   := dv/tb/fw_tb_tests.svh dv/tb/fw_tb_tests_pwr.svh \
                     dv/tb/fw_tb_tests_time.svh dv/tb/fw_tb_tests_cover.svh
 COV_DEFINE       = +define+FW_TB_GROUP_{group}
 
-COVERAGE_ARGS    = $(foreach b,$(BENCHES),--bench $(b) $(BENCH_TOP_$(b)) \
+# Each block is measured over its own RTL, with its own benches, cover
+# points and exclusions
+COV_BLOCKS        := rcs rlc
+COV_BENCHES_rcs   := top csync chain
+COV_BENCHES_rlc   := $(RLC_BENCHES)
+COV_RTL_rcs       := rtl
+COV_RTL_rlc       := rtl/rlc
+COV_COVER_rcs     := dv/cover.f
+COV_COVER_rlc     := dv/rlc_cover.f
+COV_WAIVERS_rcs   := lint/coverage_waivers
+COV_WAIVERS_rlc   := lint/rlc_coverage_waivers
+COV_OUT_rcs       := $(COV_DIR)
+COV_OUT_rlc       := $(COV_DIR)_rlc
+COV_BLOCK         ?= rcs
+COV_COVER          = $(COV_COVER_$(COV_BLOCK))
+
+COVERAGE_ARGS    = $(foreach b,$(COV_BENCHES_$(COV_BLOCK)),--bench $(b) $(BENCH_TOP_$(b)) \
                      dv/tests/$(b).list '$(call bench_sources,$(b))' \
-                     --cflags '$(b)=$(COV_CFLAGS_$(b))' \
+                     --cflags '$(b)=$(or $(COV_CFLAGS_$(b)),-O1)' \
                      $(if $(COV_GROUPS_$(b)),--groups $(b) '$(COV_GROUPS_$(b))')) \
                    $(foreach b,$(BUILDS),--build $(b) '$(PARAMS_$(b))') \
                    $(bench_builds) \
                    --compile='$(COV_BUILD)' --param='$(COV_PARAM)' \
-                   --define='$(COV_DEFINE)' \
-                   --waivers lint/coverage_waivers --known dv/tests/known_issues.list \
-                   --out $(COV_DIR) \
+                   --define='$(COV_DEFINE)' --rtl $(COV_RTL_$(COV_BLOCK)) \
+                   --waivers $(COV_WAIVERS_$(COV_BLOCK)) --known dv/tests/known_issues.list \
+                   --out $(COV_OUT_$(COV_BLOCK)) \
                    --jobs $(JOBS) --timeout $(RUN_TIMEOUT)
 
 # ============================================================================
@@ -160,7 +178,7 @@ FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
 
 TOOLS        := verilator verilator_coverage slang sby yosys python3 shuf $(FLOW_TOOLS)
 
-.PHONY: all check-tools lint test sweep elab mutants coverage formal idle synth synth-block pnr \
+.PHONY: all check-tools lint test sweep elab mutants coverage formal idle synth synth-block pnr coverage-block \
         pnr-build clean
 
 all: lint test elab mutants
@@ -172,12 +190,12 @@ check-tools:
 	done; \
 	exit $$status
 
-# Each build counts as one check
-lint_cmd = verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt \
-             -f $(RTL_F) $(RAM_MODEL) $(addprefix -G,$(PARAMS_$(1))); \
+# Each build counts as one check: $(1) top, $(2) file list, $(3) parameters
+lint_cmd = verilator --lint-only -Wall --top-module $(1) lint/waivers.vlt \
+             -f $(2) $(RAM_MODEL) $(addprefix -G,$(3)); \
            status=$$?; \
-           slang -q --top $(TOP) -f lint/slang.f -f $(RTL_F) $(RAM_MODEL) \
-             $(foreach p,$(PARAMS_$(1)),-G $(p)) && [ $$status -eq 0 ]
+           slang -q --top $(1) -f lint/slang.f -f $(2) $(RAM_MODEL) \
+             $(foreach p,$(3),-G $(p)) && [ $$status -eq 0 ]
 
 # Each proof runs in its own folder, ABC needs a writable TMPDIR
 formal_cmd = (cd formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
@@ -191,7 +209,8 @@ idle_cmd = $(call SIM_VCD,-f $(RTL_F) -f dv/top.f $(BENCH_C_top) \
            grep -q '^RESULT PASS' build/idle/$(1).log && \
            dv/bin/toggle_rate $(TOGGLE_DIR)/$(1).vcd
 
-elab_cmd = $(ELAB_CMD) $(foreach p,$(PARAMS_$(1)),$(call ELAB_PARAM,$(p))) \
+# $(1) check name, $(2) top, $(3) file list, $(4) parameters
+elab_cmd = $(call ELAB_CMD,$(2),$(3)) $(foreach p,$(4),$(call ELAB_PARAM,$(p))) \
              > build/elab/$(1).out 2>&1 && \
            ! $(call ELAB_FINDINGS,build/elab/$(1).out)
 
@@ -240,7 +259,8 @@ gate_reset = $(call gate_netlist,$(1),$(2)) && \
 
 lint:
 	@mkdir -p build/lint; passed=0; failed=0; \
-	$(foreach b,$(BUILDS),$(call check,lint,$(b),$(call lint_cmd,$(b)))) \
+	$(foreach b,$(BUILDS),$(call check,lint,$(b),$(call lint_cmd,$(TOP),$(RTL_F),$(PARAMS_$(b))))) \
+	$(foreach b,$(BUILDS),$(call check,lint,rlc_$(b),$(call lint_cmd,$(RLC_TOP),$(RLC_F),$(RLC_PARAMS_$(b))))) \
 	$(summary)
 
 # make test BENCHES=csync TEST_OUT=build/mine ONLY="csync large csync_wrap 1"
@@ -275,15 +295,40 @@ sweep:
 
 elab:
 	@mkdir -p build/elab; passed=0; failed=0; \
-	$(foreach b,$(BUILDS),$(call check,elab,$(b),$(call elab_cmd,$(b)))) \
+	$(foreach b,$(BUILDS),$(call check,elab,$(b),$(call elab_cmd,$(b),$(TOP),$(RTL_F),$(PARAMS_$(b))))) \
+	$(foreach b,$(BUILDS),$(call check,elab,rlc_$(b),$(call elab_cmd,rlc_$(b),$(RLC_TOP),$(RLC_F),$(RLC_PARAMS_$(b))))) \
 	$(summary)
 
+# The sequencer's and the engine's tables, each with its own enabled units
+MUTANT_TABLES := mutants rlc_mutants
+
 mutants:
-	@dv/mutants/run --table dv/mutants/mutants.tsv \
-	  --enabled dv/mutants/enabled_units --out build/mutants --jobs $(JOBS) \
-	  -- $(REGRESS_ARGS)
+	@passed=0; failed=0; \
+	for table in $(MUTANT_TABLES); do \
+	  log=build/mutants/$$table.log; mkdir -p build/mutants; \
+	  dv/mutants/run --table dv/mutants/$$table.tsv \
+	    --enabled dv/mutants/$${table%mutants}enabled_units --out build/mutants/$$table \
+	    --jobs $(JOBS) -- $(REGRESS_ARGS) | tee $$log; \
+	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -1); \
+	  if [ -z "$$summary" ]; then failed=$$((failed + 1)); continue; fi; \
+	  passed=$$((passed + $${summary%% passed*})); \
+	  rest=$${summary#*, }; failed=$$((failed + $${rest%% failed*})); \
+	done; \
+	$(summary)
 
 coverage:
+	@passed=0; failed=0; \
+	for block in $(COV_BLOCKS); do \
+	  log=build/coverage_$$block.log; mkdir -p build; \
+	  $(MAKE) --no-print-directory coverage-block COV_BLOCK=$$block | tee $$log; \
+	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -1); \
+	  if [ -z "$$summary" ]; then failed=$$((failed + 1)); continue; fi; \
+	  passed=$$((passed + $${summary%% passed*})); \
+	  rest=$${summary#*, }; failed=$$((failed + $${rest%% failed*})); \
+	done; \
+	$(summary)
+
+coverage-block:
 	@dv/bin/coverage $(COVERAGE_ARGS)
 
 idle:

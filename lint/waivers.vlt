@@ -23,3 +23,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fw_pkg.sv" -match "*'product'*"
 // The address range assertion of fw_ram_sp is constant where DEPTH fills the
 // whole address range. It is kept because other depths need it.
 lint_off -rule UNSIGNED -file "*rtl/lib/fw_ram_sp.sv" -match "*Comparison is constant*"
+
+// ============================================================================
+// Calibration engine package
+// ============================================================================
+
+// The package holds the limits and queue sizes of every unit of the engine,
+// and each unit reads only its own part of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/rlc/fw_rlc_pkg.sv"
