@@ -53,6 +53,12 @@ module fw_chain_link
     jitter_ps = rms_ps;
   endfunction
 
+  // Holds the down wire of a hop high at the downstream pin from now on, or
+  // lets it follow the upstream device again
+  function automatic void set_stuck(int hop, bit stuck);
+    hops[hop].down.stick($realtime, stuck);
+  endfunction
+
   // Hop k runs from device k down to device k + 1
   function automatic void start(int count, int seed);
     devices = count;
@@ -75,6 +81,11 @@ module fw_chain_link
   // Edge of cycle number index of a device
   function automatic real edge_time(int device, longint index);
     return START_PS + phase_ps[device] + real'(index) * CYCLE_PS;
+  endfunction
+
+  // Cycle number of the device edge nearest to an instant
+  function automatic longint edge_at(int device, real at_ps);
+    return longint'($floor((at_ps - START_PS - phase_ps[device]) / CYCLE_PS + 0.5));
   endfunction
 
   // ==========================================================================

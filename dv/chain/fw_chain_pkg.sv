@@ -180,6 +180,8 @@ package fw_chain_pkg;
     real   times[$];
     bit    levels[$];
     int    drives;
+    real   stuck_times[$];
+    bit    stuck_levels[$];
 
     function new(real delay_ps, real jitter_ps, longint unsigned seed);
       this.delay_ps  = delay_ps;
@@ -202,7 +204,21 @@ package fw_chain_pkg;
       drives++;
     endfunction
 
+    // A stuck wire reads high whatever the near end drives
+    function void stick(real far_ps, bit stuck);
+      stuck_times.push_back(far_ps);
+      stuck_levels.push_back(stuck);
+    endfunction
+
+    function bit stuck_at(real at_ps);
+      for (int index = stuck_times.size() - 1; index >= 0; index--) begin
+        if (stuck_times[index] <= at_ps) return stuck_levels[index];
+      end
+      return 1'b0;
+    endfunction
+
     function bit level_at(real at_ps);
+      if (stuck_at(at_ps)) return 1'b1;
       for (int index = times.size() - 1; index >= 0; index--) begin
         if (times[index] <= at_ps) return levels[index];
       end
@@ -243,9 +259,11 @@ package fw_chain_pkg;
     bit     enable_level;
     bit     loop_enable;
     bit     loop_down;
+    bit     loop_stuck;
     bit     loop_output;
     bit     launch_level;
     int     down_cursor;
+    int     stuck_cursor;
 
     function new(real forward_ps, real asymmetry_ps, real jitter_ps, longint unsigned seed);
       this.forward_ps = forward_ps;
@@ -255,9 +273,11 @@ package fw_chain_pkg;
       enable_level    = 1'b0;
       loop_enable     = 1'b0;
       loop_down       = 1'b0;
+      loop_stuck      = 1'b0;
       loop_output     = 1'b0;
       launch_level    = 1'b0;
       down_cursor     = 0;
+      stuck_cursor    = 0;
     endfunction
 
     // Upstream launch through the delay line
@@ -277,26 +297,34 @@ package fw_chain_pkg;
       end
     endfunction
 
-    // Walk both step functions in time order up to until_ps and send every
+    // Walk the step functions in time order up to until_ps and send every
     // change of (enable AND down-pin level) back on the echo wire
     function void loop_advance(real until_ps);
       real next_down;
+      real next_stuck;
       real next_enable;
       real at_ps;
       bit  output_level;
       forever begin
         next_down   = (down_cursor < down.times.size()) ? down.times[down_cursor] : 1.0e30;
+        next_stuck  = (stuck_cursor < down.stuck_times.size()) ?
+            down.stuck_times[stuck_cursor] : 1.0e30;
         next_enable = (enable_times.size() > 0) ? enable_times[0] : 1.0e30;
-        at_ps       = (next_down <= next_enable) ? next_down : next_enable;
+        at_ps       = next_down;
+        if (next_stuck < at_ps) at_ps = next_stuck;
+        if (next_enable < at_ps) at_ps = next_enable;
         if (at_ps > until_ps) break;
-        if (next_down <= next_enable) begin
+        if (next_down == at_ps) begin
           loop_down = down.levels[down_cursor];
           down_cursor++;
+        end else if (next_stuck == at_ps) begin
+          loop_stuck = down.stuck_levels[stuck_cursor];
+          stuck_cursor++;
         end else begin
           loop_enable = enable_levels.pop_front();
           void'(enable_times.pop_front());
         end
-        output_level = loop_enable & loop_down;
+        output_level = loop_enable & (loop_down | loop_stuck);
         if (output_level != loop_output) begin
           echo.drive(at_ps + PHY_LOOP_PS, output_level);
           loop_output = output_level;

@@ -78,28 +78,32 @@ module tb_chain
   longint                        apb_edge         [NUM_DEV];
   int                            apb_timeouts = 0;
   int                            idle_entries     [NUM_DEV] = '{default: 0};
+  logic         [   NUM_DEV-1:0] irq_pins;
 
   for (genvar device = 0; device < NUM_DEV; device++) begin : g_dev
-    logic                                psel;
-    logic                                penable;
-    logic                                pwrite;
-    logic [ APB_ADDR_W-1:0]              paddr;
-    logic [ APB_DATA_W-1:0]              pwdata;
-    logic [            3:0]              pstrb;
-    logic [ APB_DATA_W-1:0]              prdata;
-    logic                                pready;
-    logic                                pslverr;
-    logic                                irq;
-    logic [      FCW_W-1:0]              fcw;
-    logic                                fcw_valid;
-    logic [     NUM_TX-1:0]              tx_en;
-    logic [     NUM_TX-1:0][PHASE_W-1:0] tx_phase;
-    logic                                rx_en;
-    logic                                adc_win;
-    logic                                adc_sample;
-    logic [NUM_DOMAINS-1:0]              pwr_req;
-    logic                                deep_idle;
-    logic                                idle_seen = 1'b0;
+    logic                                  psel;
+    logic                                  penable;
+    logic                                  pwrite;
+    logic [   APB_ADDR_W-1:0]              paddr;
+    logic [   APB_DATA_W-1:0]              pwdata;
+    logic [              3:0]              pstrb;
+    logic [   APB_DATA_W-1:0]              prdata;
+    logic                                  pready;
+    logic                                  pslverr;
+    logic                                  irq;
+    logic [        FCW_W-1:0]              fcw;
+    logic                                  fcw_valid;
+    logic                                  fcw_start;
+    logic                                  fcw_ramp;
+    logic [PROFILE_IDX_W-1:0]              fcw_profile;
+    logic [       NUM_TX-1:0]              tx_en;
+    logic [       NUM_TX-1:0][PHASE_W-1:0] tx_phase;
+    logic                                  rx_en;
+    logic                                  adc_win;
+    logic                                  adc_sample;
+    logic [  NUM_DOMAINS-1:0]              pwr_req;
+    logic                                  deep_idle;
+    logic                                  idle_seen = 1'b0;
 
     fw_rcs_top #(
       .NUM_TX      (NUM_TX),
@@ -108,38 +112,43 @@ module tb_chain
       .TABLE_DEPTH (TABLE_DEPTH),
       .TS_DEPTH    (TS_DEPTH)
     ) u_dev (
-      .i_clk       (clk[device]),
-      .i_rst_n     (rst_n[device]),
-      .i_psel      (psel),
-      .i_penable   (penable),
-      .i_pwrite    (pwrite),
-      .i_paddr     (paddr),
-      .i_pwdata    (pwdata),
-      .i_pstrb     (pstrb),
-      .i_pprot     (3'b000),
-      .o_prdata    (prdata),
-      .o_pready    (pready),
-      .o_pslverr   (pslverr),
-      .o_irq       (irq),
-      .i_trigger   (1'b0),
-      .o_fcw       (fcw),
-      .o_fcw_valid (fcw_valid),
-      .o_tx_en     (tx_en),
-      .o_tx_phase  (tx_phase),
-      .o_rx_en     (rx_en),
-      .o_adc_win   (adc_win),
-      .o_adc_sample(adc_sample),
-      .o_pwr_req   (pwr_req),
-      .i_pwr_ack   (pwr_req),
-      .o_deep_idle (deep_idle),
-      .o_dn_level  (dn_level[device]),
-      .o_dn_code   (dn_code[device]),
-      .i_dn_therm  (dn_therm[device]),
-      .i_up_therm  (up_therm[device]),
-      .o_up_echo_en(up_echo_en[device]),
-      .o_fs_strobe (fs_strobe[device]),
-      .o_fs_code   (fs_code[device])
+      .i_clk        (clk[device]),
+      .i_rst_n      (rst_n[device]),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .i_pstrb      (pstrb),
+      .i_pprot      (3'b000),
+      .o_prdata     (prdata),
+      .o_pready     (pready),
+      .o_pslverr    (pslverr),
+      .o_irq        (irq),
+      .i_trigger    (1'b0),
+      .o_fcw        (fcw),
+      .o_fcw_valid  (fcw_valid),
+      .o_fcw_start  (fcw_start),
+      .o_fcw_ramp   (fcw_ramp),
+      .o_fcw_profile(fcw_profile),
+      .o_tx_en      (tx_en),
+      .o_tx_phase   (tx_phase),
+      .o_rx_en      (rx_en),
+      .o_adc_win    (adc_win),
+      .o_adc_sample (adc_sample),
+      .o_pwr_req    (pwr_req),
+      .i_pwr_ack    (pwr_req),
+      .o_deep_idle  (deep_idle),
+      .o_dn_level   (dn_level[device]),
+      .o_dn_code    (dn_code[device]),
+      .i_dn_therm   (dn_therm[device]),
+      .i_up_therm   (up_therm[device]),
+      .o_up_echo_en (up_echo_en[device]),
+      .o_fs_strobe  (fs_strobe[device]),
+      .o_fs_code    (fs_code[device])
     );
+
+    assign irq_pins[device] = irq;
 
     always @(posedge clk[device]) begin
       if (rst_n[device] && deep_idle && !idle_seen) idle_entries[device]++;
@@ -209,10 +218,13 @@ module tb_chain
   int    frame_period;
   bit    full_frame;
   bit    deep_idle_test;
+  bit    stuck_test;
+  bit    stuck_late;
   bit    timestamps;
   int    errors = 0;
   real   worst_ps = 0.0;
   int    phi_read       [NUM_DEV] = '{default: 0};
+  int    csync_errors   [NUM_DEV] = '{default: 0};
   fw_rng rng;
 
   task automatic fail(string reason);
@@ -293,21 +305,26 @@ module tb_chain
   task automatic plan_chain();
     real master_phase;
     real delay;
+    real asymmetry;
     int  whole;
     devices        = 2;
     frames         = 3;
     periodic       = 1'b0;
     full_frame     = 1'b0;
     deep_idle_test = 1'b0;
+    stuck_test     = 1'b0;
+    stuck_late     = 1'b0;
     timestamps     = $test$plusargs("TIMESTAMPS");
 
     case (test_name)
-      "chain2":         devices = 2;
-      "chain4":         devices = 4;
-      "chain8":         devices = 8;
-      "chain8_asym":    devices = 8;
-      "chain_wrap":     devices = 3;
-      "chain_phi_edge": devices = 4;
+      "chain2":           devices = 2;
+      "chain4":           devices = 4;
+      "chain8":           devices = 8;
+      "chain8_asym":      devices = 8;
+      "chain8_asym_neg":  devices = 8;
+      "chain8_asym_rand": devices = 8;
+      "chain_wrap":       devices = 3;
+      "chain_phi_edge":   devices = 4;
       "chain_top4": begin
         devices    = 4;
         periodic   = 1'b1;
@@ -322,7 +339,16 @@ module tb_chain
         periodic       = 1'b1;
         deep_idle_test = 1'b1;
       end
-      default:          fail($sformatf("unknown test %s", test_name));
+      "chain_stuck": begin
+        devices    = 4;
+        stuck_test = 1'b1;
+      end
+      "chain_stuck_late": begin
+        devices    = 4;
+        stuck_test = 1'b1;
+        stuck_late = 1'b1;
+      end
+      default:            fail($sformatf("unknown test %s", test_name));
     endcase
     if (devices > NUM_DEV) begin
       fail($sformatf("test needs %0d devices, build has %0d", devices, NUM_DEV));
@@ -339,6 +365,19 @@ module tb_chain
       "chain8_asym": begin
         for (int hop = 0; hop < devices - 1; hop++)
         u_link.set_hop(hop, u_link.forward_ps[hop], 50.0);
+      end
+
+      "chain8_asym_neg": begin
+        for (int hop = 0; hop < devices - 1; hop++)
+        u_link.set_hop(hop, u_link.forward_ps[hop], -50.0);
+      end
+
+      "chain8_asym_rand": begin
+        for (int hop = 0; hop < devices - 1; hop++) begin
+          asymmetry = rng.uniform_range(0.0, 50.0);
+          if (rng.range(0, 1) == 0) asymmetry = -asymmetry;
+          u_link.set_hop(hop, u_link.forward_ps[hop], asymmetry);
+        end
       end
 
       // Loop delay (2d + asymmetry + PHY_LOOP) within one sampler bin of a
@@ -428,6 +467,7 @@ module tb_chain
     if (deep_idle_test && device != 0) begin
       reg_write(device, REG_PWR_IDLE, {1'b1, 7'd0, 24'd64});
     end
+    if (stuck_test) reg_write(device, REG_IRQ_EN, 32'h1 << IRQ_CSYNC_ERROR);
 
     reg_write(device, REG_COMMIT, 32'h1);
     poll_clear(device, REG_STATUS, 32'h1 << 4, "COMMIT_BUSY");
@@ -468,6 +508,20 @@ module tb_chain
   endfunction
 
   task automatic run_rounds();
+    reg_write(0, REG_CTRL, 32'h1 << CTRL_ROUND);
+    wait_rounds();
+    check_estimates();
+  endtask
+
+  // The master is high until its last round ends, by which time every
+  // slave is in its last round
+  task automatic wait_rounds();
+    for (int device = 0; device < devices; device++) begin
+      poll_clear(device, REG_STATUS, 32'h1 << 8, "ROUND_ACTIVE");
+    end
+  endtask
+
+  task automatic check_estimates();
     logic [APB_DATA_W-1:0] status;
     logic [APB_DATA_W-1:0] phi;
     logic [APB_DATA_W-1:0] delay;
@@ -475,11 +529,6 @@ module tb_chain
     real                   phi_error;
     real                   phi_limit;
     real                   delay_expected;
-
-    reg_write(0, REG_CTRL, 32'h1 << CTRL_ROUND);
-    for (int device = 0; device < devices; device++) begin
-      poll_clear(device, REG_STATUS, 32'h1 << 8, "ROUND_ACTIVE");
-    end
 
     for (int device = 0; device < devices; device++) begin
       reg_read(device, REG_CSYNC_STATUS, status);
@@ -517,6 +566,177 @@ module tb_chain
                    "device %0d: D %0d, expected %.1f", device, delay[DELAY_W-1:0], delay_expected));
       end
     end
+  endtask
+
+  // ==========================================================================
+  // Stuck down wire
+  // ==========================================================================
+
+  // Edge index of the first cycle of a device in which up_echo_en is low
+  // again after being high
+  task automatic wait_echo_fall(int device, output longint low_edge);
+    do @(posedge clk[device]); while (!up_echo_en[device]);
+    do begin
+      @(posedge clk[device]);
+      #1;
+    end while (up_echo_en[device]);
+    low_edge = u_link.edge_at(device, $realtime);
+  endtask
+
+  task automatic wait_until_ps(real at_ps);
+    if (at_ps > $realtime) #(at_ps - $realtime);
+  endtask
+
+  // A read whose first access cycle is a given edge of the device. The
+  // request is posted in the middle of the cycle before the setup cycle,
+  // so the device's queue must be empty.
+  task automatic read_at(int device, logic [APB_ADDR_W-1:0] addr, longint access_edge,
+                         output logic [APB_DATA_W-1:0] data);
+    wait_until_ps(u_link.edge_time(device, access_edge - 2) + CYCLE_PS / 2.0);
+    if (apb_queue[device].size() != 0) note_error($sformatf("device %0d: APB busy", device));
+    reg_read(device, addr, data);
+    if (apb_edge[device] - 3 != access_edge) begin
+      note_error($sformatf(
+                 "device %0d: read of 0x%03h had its first access cycle at edge %0d, not %0d",
+                 device,
+                 addr,
+                 apb_edge[device] - 3,
+                 access_edge
+                 ));
+    end
+  endtask
+
+  task automatic expect_error_count(int device, string when);
+    logic [APB_DATA_W-1:0] value;
+    reg_read(device, REG_CSYNC_ERR_CNT, value);
+    if (value != 32'(csync_errors[device])) begin
+      note_error($sformatf(
+                 "device %0d: CSYNC_ERR_CNT %0d %s, expected %0d",
+                 device,
+                 value,
+                 when,
+                 csync_errors[device]
+                 ));
+    end
+  endtask
+
+  task automatic expect_round_errors(int device, logic [1:0] flags, string when);
+    logic [APB_DATA_W-1:0] status;
+    reg_read(device, REG_CSYNC_STATUS, status);
+    if (status[4:3] != flags) begin
+      note_error($sformatf(
+                 "device %0d: ERR_DN/ERR_UP %02b %s, expected %02b", device, status[4:3], when, flags
+                 ));
+    end
+  endtask
+
+  // The down wire of a hop sticks high in each of the first two of the four
+  // rounds that follow in a settled chain. In round 0 it sticks in the
+  // middle of the round, so the device below counts the stuck pulse on its
+  // upstream wire and the device above counts it on its echo wire, and both
+  // fail the round. In round 1 the upstream stuck error of a slave below a
+  // slave is aimed at its round end, so two errors meet in one cycle. In
+  // chain_stuck_late it comes one cycle later, acted on in the last cycle of
+  // the round, which still fails the round. The last two rounds must then
+  // be clean on every device.
+  task automatic run_stuck_rounds();
+    int                    above;
+    int                    below;
+    int                    late_above;
+    int                    late_below;
+    int                    start_cycles;
+    int                    stuck_cycles;
+    longint                round_end;
+    longint                rise_vector;
+    logic                  irq_before;
+    logic                  irq_after;
+    logic [APB_DATA_W-1:0] count;
+
+    above        = rng.range(0, devices - 2);
+    below        = above + 1;
+    late_above   = rng.range(1, devices - 2);
+    late_below   = late_above + 1;
+    start_cycles = rng.range(400, 1200);
+    stuck_cycles = rng.range(100, 500);
+    $display("round 0: hop %0d stuck %0d master cycles after CTRL.ROUND, for %0d cycles", above,
+             start_cycles, stuck_cycles);
+    $display("round 1: hop %0d stuck at the round end of device %0d", late_above, late_below);
+
+    // Stuck in the middle of round 0
+    reg_write(0, REG_CTRL, 32'h1 << CTRL_ROUND);
+    repeat (start_cycles) @(posedge clk[0]);
+    u_link.set_stuck(above, 1'b1);
+    repeat (40) @(posedge clk[0]);
+    csync_errors[below]++;
+    csync_errors[above]++;
+    expect_error_count(below, "while the upstream wire is stuck");
+    expect_error_count(above, "while the echo wire is stuck");
+    repeat (stuck_cycles - 40) @(posedge clk[0]);
+    u_link.set_stuck(above, 1'b0);
+
+    wait_echo_fall(late_below, round_end);
+    round_end--;
+    repeat (100) @(posedge clk[0]);
+    csync_errors[below]++;
+    csync_errors[above]++;
+    expect_round_errors(below, 2'b01, "after round 0");
+    expect_round_errors(above, 2'b10, "after round 0");
+    expect_error_count(below, "after round 0");
+    expect_error_count(above, "after round 0");
+
+    // Round 1 ends 2176 cycles later. A rising edge in the vector of cycle
+    // round_end - 11, with five or more ones, is judged stuck in cycle
+    // round_end - 5 and counts in the round-end cycle, together with the
+    // failed round. The edge is placed in the middle of the window that
+    // gives five to eight ones. With CSYNC_ERROR cleared, o_irq must rise
+    // in the cycle after the round end, and a read in that cycle must
+    // already hold both errors, or only the failed round when late.
+    reg_write(late_below, REG_IRQ_STATUS, 32'h1 << IRQ_CSYNC_ERROR);
+    round_end  += 2176;
+    rise_vector = stuck_late ? round_end - 10 : round_end - 11;
+    $display("device %0d: round 1 ends in cycle %0d, stuck edge in the vector of cycle %0d",
+             late_below, round_end, rise_vector);
+    wait_until_ps(u_link.edge_time(late_below, rise_vector) - PHY_RX_LAT * CYCLE_PS + BIN_PS);
+    u_link.set_stuck(late_above, 1'b1);
+    csync_errors[late_below] += stuck_late ? 1 : 2;
+    fork
+      begin
+        wait_until_ps(u_link.edge_time(late_below, round_end) + CYCLE_PS / 2.0);
+        irq_before = irq_pins[late_below];
+        wait_until_ps(u_link.edge_time(late_below, round_end + 1) + CYCLE_PS / 2.0);
+        irq_after = irq_pins[late_below];
+      end
+      read_at(late_below, REG_CSYNC_ERR_CNT, round_end + 1, count);
+    join
+    if (irq_before || !irq_after) begin
+      note_error($sformatf(
+                 "device %0d: o_irq %0b in the round-end cycle and %0b after it, expected 0 and 1",
+                 late_below,
+                 irq_before,
+                 irq_after
+                 ));
+    end
+    if (count != 32'(csync_errors[late_below])) begin
+      note_error($sformatf(
+                 "device %0d: CSYNC_ERR_CNT %0d in the cycle after the round end, expected %0d",
+                 late_below,
+                 count,
+                 csync_errors[late_below]
+                 ));
+    end
+
+    // The echo of the stuck wire reaches the slave above after its own
+    // round end, so it counts nothing there
+    wait_until_ps(u_link.edge_time(late_below, round_end + 20));
+    u_link.set_stuck(late_above, 1'b0);
+    if (stuck_late) csync_errors[late_below]++;
+    expect_round_errors(late_below, 2'b01, "after round 1");
+    expect_round_errors(late_above, 2'b00, "after round 1");
+    expect_error_count(late_below, "after round 1");
+    expect_error_count(late_above, "after round 1");
+
+    wait_rounds();
+    check_estimates();
   endtask
 
   // ==========================================================================
@@ -728,11 +948,41 @@ module tb_chain
     logic [APB_DATA_W-1:0] value;
     for (int device = 0; device < devices; device++) begin
       reg_read(device, REG_CSYNC_ERR_CNT, value);
-      if (value != 0) note_error($sformatf("device %0d: CSYNC_ERR_CNT %0d", device, value));
+      if (value != 32'(csync_errors[device])) begin
+        note_error($sformatf(
+                   "device %0d: CSYNC_ERR_CNT %0d, expected %0d", device, value, csync_errors[device]
+                   ));
+      end
+      reg_read(device, REG_IRQ_RAW, value);
+      if (value[IRQ_CSYNC_ERROR] != (csync_errors[device] != 0)) begin
+        note_error($sformatf("device %0d: IRQ_RAW.CSYNC_ERROR %0d", device, value[IRQ_CSYNC_ERROR]));
+      end
+      if (stuck_test && irq_pins[device] != (csync_errors[device] != 0)) begin
+        note_error($sformatf(
+                   "device %0d: o_irq %0d with CSYNC_ERROR enabled", device, irq_pins[device]));
+      end
       reg_read(device, REG_OVERRUN_COUNT, value);
       if (value != 0) note_error($sformatf("device %0d: OVERRUN_COUNT %0d", device, value));
       reg_read(device, REG_LATE_COUNT, value);
       if (value != 0) note_error($sformatf("device %0d: LATE_COUNT %0d", device, value));
+      reg_read(device, REG_DEEP_IDLE_FLAG, value);
+      if (value != 32'(idle_entries[device] != 0)) begin
+        note_error($sformatf(
+                   "device %0d: DEEP_IDLE_FLAG %0d after %0d entries",
+                   device,
+                   value,
+                   idle_entries[device]
+                   ));
+      end
+      reg_read(device, REG_DEEP_IDLE_CNT, value);
+      if (value != 32'(idle_entries[device])) begin
+        note_error($sformatf(
+                   "device %0d: DEEP_IDLE_CNT %0d after %0d entries",
+                   device,
+                   value,
+                   idle_entries[device]
+                   ));
+      end
       if (u_link.fs_instants[device].size() != frames) begin
         note_error($sformatf(
                    "device %0d: %0d frame starts for %0d frames",
@@ -779,6 +1029,7 @@ module tb_chain
 
     configure_chain();
     run_rounds();
+    if (stuck_test) run_stuck_rounds();
     run_frames();
     if (timestamps) compare_timestamps();
     else $display("frame-start timestamps not compared (enable with +TIMESTAMPS)");

@@ -49,6 +49,7 @@ typedef struct {
   uint32_t steps;
   uint32_t tx_mask;
   uint32_t phase;
+  uint32_t profile;
   int      adc_used;
 } chirp_t;
 
@@ -137,10 +138,12 @@ static struct {
   int      abort_alt;
   uint32_t alt_fcw;
   uint32_t alt_phase;
+  uint32_t alt_tag;
 
   /* outputs held between ticks and frames */
   uint32_t fcw;
   uint32_t phase;
+  uint32_t tag;
 
   /* register file */
   uint32_t irq_raw;
@@ -154,6 +157,12 @@ static struct {
 
   /* power model */
   cyc_t    deep_idle_en_seen;
+
+  /* deep-idle record (8.6) */
+  int      deep_idle_prev;
+  uint32_t deep_idle_flag;
+  uint32_t deep_idle_count;
+  long long deep_idle_entries;
 } m;
 
 static fw_model_gate_fn gate_hook;
@@ -260,8 +269,12 @@ static kind_t addr_kind(uint32_t addr, uint32_t *field_mask, int *skip_check) {
     case FW_REG_IRQ_STATUS:
     case FW_REG_LATE_CAUSE:
       return K_W1C;
+    case FW_REG_DEEP_IDLE_FLAG:
+      *field_mask = FW_DEEP_IDLE_ENTERED;
+      return K_W1C;
     case FW_REG_LATE_COUNT:
     case FW_REG_OVERRUN_COUNT:
+    case FW_REG_DEEP_IDLE_CNT:
       return K_WC;
     case FW_REG_CSYNC_ERR_CNT:
       *skip_check = 1;
@@ -457,6 +470,7 @@ static void build_frame(frame_t *fr, cyc_t ft0) {
           c->steps     = (uint32_t)steps;
           c->tx_mask   = ((entry >> 4) & 0xFu) & prf[FW_PRF_TX >> 2] & tx_bits();
           c->phase     = phase_code(prf, entry, mcount);
+          c->profile   = entry & (uint32_t)(m.num_prf - 1);
           c->adc_used  = a_cnt != 0u;
           c->a_on      = c->r + a_st;
           c->a_off     = c->a_on + a_cnt * fr->adc_div;
@@ -632,6 +646,8 @@ static void frame_outputs(frame_t *fr, uint64_t x, uint32_t *flags, int *fe_hit)
       }
     }
     m.fcw = (uint32_t)(fr->acc >> 16);
+    m.tag = (x == c->r ? FW_TAG_START : 0u) | (x >= c->r && x <= c->e ? FW_TAG_RAMP : 0u) |
+            (c->profile << FW_TAG_PROFILE_SHIFT);
     *flags |= FW_OUT_FCW_VALID;
   }
 
@@ -701,6 +717,7 @@ void fw_model_reset(void) {
   m.abort_alt      = 0;
   m.fcw            = 0;
   m.phase          = 0;
+  m.tag            = 0;
   m.irq_raw        = 0;
   m.irq_en         = 0;
   m.late_count     = 0;
@@ -709,6 +726,10 @@ void fw_model_reset(void) {
   m.cfg_err        = 0;
   m.status_prev    = status_word(0);
   m.deep_idle_en_seen = NEVER;
+  m.deep_idle_prev    = 0;
+  m.deep_idle_flag    = 0;
+  m.deep_idle_count   = 0;
+  m.deep_idle_entries = 0;
   overrun_queued      = 0;
   for (int i = 0; i < NUM_ITEMS; i++) m.unsure[i] = NEVER;
   if (ts_hooks) ts_hooks->reset();
@@ -796,6 +817,7 @@ int fw_model_step(long long cycle, unsigned int *fcw, unsigned int *phase, unsig
     frame_t *fr = &m.frame[m.run_slot];
     uint32_t held_fcw = m.fcw;
     uint32_t held_ph  = m.phase;
+    uint32_t held_tag = m.tag;
     int      fe_hit   = 0;
     if (m.abort_cycle != NEVER && c >= m.abort_cycle + 1) {
       if (c == m.abort_cycle + 1) {
@@ -806,6 +828,7 @@ int fw_model_step(long long cycle, unsigned int *fcw, unsigned int *phase, unsig
         m.abort_alt = 1;
         m.alt_fcw   = held_fcw;
         m.alt_phase = held_ph;
+        m.alt_tag   = held_tag;
         *care &= ~(FW_OUT_FCW_VALID | FW_OUT_RX_EN | FW_OUT_ADC_WIN | FW_OUT_ADC_SAMPLE |
                    (tx_bits() << FW_OUT_TX_SHIFT));
         out &= ~(FW_OUT_FCW_VALID | FW_OUT_RX_EN | FW_OUT_ADC_WIN | FW_OUT_ADC_SAMPLE |
@@ -877,11 +900,32 @@ int fw_model_step(long long cycle, unsigned int *fcw, unsigned int *phase, unsig
   return alt;
 }
 
-void fw_model_observe(unsigned int fcw, unsigned int phase) {
+/* The tag after the step, and the held one that the cycle after ABORT may
+   show instead */
+unsigned int fw_model_fcw_tag(unsigned int *alt_tag) {
+  *alt_tag = m.abort_alt ? m.alt_tag : m.tag;
+  return m.tag;
+}
+
+void fw_model_observe(unsigned int fcw, unsigned int phase, unsigned int tag) {
   if (!m.abort_alt) return;
   m.abort_alt = 0;
   m.fcw       = fcw;
   m.phase     = phase;
+  m.tag       = tag;
+}
+
+/* An entry is the first cycle with o_deep_idle high and shows from the next
+   cycle. No entry can fall inside an APB transfer, so reads and clears act
+   on the record as it stands when the transfer is checked. */
+void fw_model_deep_idle(long long cycle, int deep_idle) {
+  (void)cycle;
+  if (deep_idle && !m.deep_idle_prev) {
+    m.deep_idle_flag = FW_DEEP_IDLE_ENTERED;
+    if (m.deep_idle_count != 0xFFFFFFFFu) m.deep_idle_count++;
+    m.deep_idle_entries++;
+  }
+  m.deep_idle_prev = deep_idle != 0;
 }
 
 int fw_model_write(long long cycle, unsigned int addr, unsigned int data, unsigned int strb,
@@ -955,6 +999,8 @@ int fw_model_write(long long cycle, unsigned int addr, unsigned int data, unsign
           if ((clear >> b) & 1u) touch(ITEM_IRQ + b, c + SETTLE);
         }
         touch(ITEM_IRQ_PIN, c + SETTLE);
+      } else if (addr == FW_REG_DEEP_IDLE_FLAG) {
+        m.deep_idle_flag &= ~(data & bytes & field);
       } else {
         m.late_cause &= ~(data & bytes);
         touch(ITEM_LATE_CAUSE, c + SETTLE);
@@ -967,6 +1013,8 @@ int fw_model_write(long long cycle, unsigned int addr, unsigned int data, unsign
       } else if (addr == FW_REG_OVERRUN_COUNT) {
         m.overrun_count = 0;
         touch(ITEM_OVERRUN, c + SETTLE);
+      } else if (addr == FW_REG_DEEP_IDLE_CNT) {
+        m.deep_idle_count = 0;
       }
       break;
     case K_WO:
@@ -1042,7 +1090,7 @@ int fw_model_read(long long cycle, unsigned int addr, unsigned int *expected, un
 
   switch (addr) {
     case FW_REG_ID:
-      value = (FW_ID_MAGIC << 16) | (FW_ID_VERSION << 8);
+      value = (FW_ID_MAGIC << 16) | (FW_ID_MAJOR << 8) | FW_ID_MINOR;
       break;
     case FW_REG_BUILD:
       value = (uint32_t)m.num_tx | ((uint32_t)m.max_dev << 4) | ((uint32_t)m.num_prf << 8) |
@@ -1084,6 +1132,12 @@ int fw_model_read(long long cycle, unsigned int addr, unsigned int *expected, un
     case FW_REG_FRAME_STATUS:
       value = m.frames_done;
       if (is_unsure(ITEM_FRAME_STATUS, c)) care = 0;
+      break;
+    case FW_REG_DEEP_IDLE_FLAG:
+      value = m.deep_idle_flag;
+      break;
+    case FW_REG_DEEP_IDLE_CNT:
+      value = m.deep_idle_count;
       break;
     default:
       break;
@@ -1138,6 +1192,7 @@ long long fw_model_info(int what) {
     case FW_INFO_LAST_FE_CYCLE:  return m.last_fe;
     case FW_INFO_DEEP_IDLE_EN:   return m.cycle <= m.deep_idle_en_seen + 2;
     case FW_INFO_NEXT_PERIOD:    return next_period_request();
+    case FW_INFO_DEEP_ENTRIES:   return m.deep_idle_entries;
     default:                     return -1;
   }
 }

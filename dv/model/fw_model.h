@@ -20,6 +20,11 @@ extern "C" {
 #define FW_OUT_FCW         (1u << 16)
 #define FW_OUT_PHASE       (1u << 17)
 
+/* Expected FCW update tag (fw_model_fcw_tag) */
+#define FW_TAG_START          (1u << 0)
+#define FW_TAG_RAMP           (1u << 1)
+#define FW_TAG_PROFILE_SHIFT  4
+
 /* Expected write and read responses */
 #define FW_RESP_OKAY       0
 #define FW_RESP_ERROR      1
@@ -45,6 +50,7 @@ extern "C" {
 #define FW_INFO_LAST_FE_CYCLE  16
 #define FW_INFO_DEEP_IDLE_EN   17
 #define FW_INFO_NEXT_PERIOD    18
+#define FW_INFO_DEEP_ENTRIES   19
 
 void        fw_model_init(int num_tx, int max_dev, int num_profiles,
                           int table_depth, int ts_depth);
@@ -53,7 +59,9 @@ int         fw_model_step(long long cycle, unsigned int *fcw,
                           unsigned int *phase, unsigned int *flags,
                           unsigned int *care, unsigned int *alt_fcw,
                           unsigned int *alt_phase);
-void        fw_model_observe(unsigned int fcw, unsigned int phase);
+unsigned int fw_model_fcw_tag(unsigned int *alt_tag);
+void        fw_model_observe(unsigned int fcw, unsigned int phase, unsigned int tag);
+void        fw_model_deep_idle(long long cycle, int deep_idle);
 int         fw_model_write(long long cycle, unsigned int addr,
                            unsigned int data, unsigned int strb,
                            int observed_error);

@@ -420,7 +420,7 @@ const char *fw_model_pwr_sample(long long cycle, int req, int sync_ack, int psel
   long long c    = cycle;
   unsigned  r    = (unsigned)req & 0xFu;
   unsigned  s    = (unsigned)sync_ack & 0xFu;
-  unsigned  care = 0x1FFFFu;
+  unsigned  care = 0xFFFFFFFFu;
   unsigned  value;
   int       slot;
 
@@ -456,7 +456,6 @@ const char *fw_model_pwr_sample(long long cycle, int req, int sync_ack, int psel
   /* acknowledge timeout, deep idle and PWR_STATUS */
   value = r | (s << 4) | ((r & s) << 8);
   for (int d = 0; d < NUM_DOMAINS; d++) value |= check_timeout(d, c, r, s, &care);
-  value |= (unsigned)(deep_idle != 0) << 16;
   check_deep_idle(c, r, s, psel, trigger_sync, deep_idle);
 
   slot               = (int)(c % HISTORY);

@@ -14,13 +14,15 @@ typedef struct {
   unsigned int fcw;
   unsigned int phase;
   unsigned int flags;
+  unsigned int tag;
 } sample_t;
 
 static sample_t step(void) {
   sample_t     s;
-  unsigned int care, alt_fcw, alt_phase;
+  unsigned int care, alt_fcw, alt_phase, alt_tag;
   fw_model_step(++cycle, &s.fcw, &s.phase, &s.flags, &care, &alt_fcw, &alt_phase);
-  fw_model_observe(s.fcw, s.phase);
+  s.tag = fw_model_fcw_tag(&alt_tag);
+  fw_model_observe(s.fcw, s.phase, s.tag);
   return s;
 }
 
@@ -62,7 +64,7 @@ static long long start_frame(void) {
 }
 
 static sample_t run_to(long long c) {
-  sample_t s = {0, 0, 0};
+  sample_t s = {0, 0, 0, 0};
   while (cycle < c) s = step();
   return s;
 }
@@ -116,16 +118,26 @@ static void case_ramp_and_return(unsigned int ret_slope, int late) {
   run_to(ft0 - 1);
 
   /* chirp 0: R = 64, E = 128, words 1000 to 1016 */
-  sample_t s = run_to(ft0 + 64);
+  sample_t s = run_to(ft0);
+  expect("idle tag at FT 0", s.tag, 0);
+  s = run_to(ft0 + 60);
+  expect("idle tag before R", s.tag, 0);
+  s = run_to(ft0 + 64);
   expect("ramp start word", s.fcw, 1000);
+  expect("start tag", s.tag, FW_TAG_START | FW_TAG_RAMP);
   s = run_to(ft0 + 68);
   expect("first step", s.fcw, 1001);
+  expect("ramp tag", s.tag, FW_TAG_RAMP);
   s = run_to(ft0 + 128);
   expect("ramp end word", s.fcw, 1016);
+  expect("ramp tag at E", s.tag, FW_TAG_RAMP);
 
   /* chirp 1: S = 128, R = 192, return of 984 in steps of RET_SLOPE */
   s = run_to(ft0 + 132);
   expect("return first tick", s.fcw, 1016 + ret_slope);
+  expect("return tag of chirp 1", s.tag, 1u << FW_TAG_PROFILE_SHIFT);
+  s = run_to(ft0 + 133);
+  expect("tag held between ticks", s.tag, 1u << FW_TAG_PROFILE_SHIFT);
   expect("chirp 0 codes before E + TX_LAG", s.phase & 63u, 0);
   s = run_to(ft0 + 134);
   expect("chirp 1 codes at E + TX_LAG", s.phase & 63u, (5u + 3u + 32u) & 63u);
@@ -135,6 +147,7 @@ static void case_ramp_and_return(unsigned int ret_slope, int late) {
   expect("tx on at R - TX_LEAD", (s.flags >> FW_OUT_TX_SHIFT) & 0xFu, 0x5u);
   s = run_to(ft0 + 192);
   expect("chirp 1 start word", s.fcw, 2000);
+  expect("chirp 1 start tag", s.tag, FW_TAG_START | FW_TAG_RAMP | (1u << FW_TAG_PROFILE_SHIFT));
   expect("late count", fw_model_info(FW_INFO_LATE_COUNT), late);
   s = run_to(ft0 + 196);
   expect("negative slope half step", s.fcw, 1999);
@@ -151,6 +164,9 @@ static void case_ramp_and_return(unsigned int ret_slope, int late) {
   expect("adc window closed", (s.flags & FW_OUT_ADC_WIN) != 0, 0);
   s = run_to(ft0 + 256);
   expect("chirp 1 end word", s.fcw, 2000 - 8);
+  expect("chirp 1 end tag", s.tag, FW_TAG_RAMP | (1u << FW_TAG_PROFILE_SHIFT));
+  s = run_to(ft0 + 260);
+  expect("chirp 2 idle tag", s.tag, 1u << FW_TAG_PROFILE_SHIFT);
 
   /* chirp 2: m = 2, no BPM */
   s = run_to(ft0 + 256 + 6);

@@ -25,9 +25,15 @@ package fw_tb_pkg;
     output int unsigned alt_fcw,
     output int unsigned alt_phase
   );
+  import "DPI-C" function int unsigned fw_model_fcw_tag(output int unsigned alt_tag);
   import "DPI-C" function void fw_model_observe(
     input int unsigned fcw,
-    input int unsigned phase
+    input int unsigned phase,
+    input int unsigned tag
+  );
+  import "DPI-C" function void fw_model_deep_idle(
+    input longint cycle,
+    input int     deep_idle
   );
   import "DPI-C" function int fw_model_write(
     input longint      cycle,
@@ -60,6 +66,10 @@ package fw_tb_pkg;
   localparam int unsigned OUT_FCW = 32'h0001_0000;
   localparam int unsigned OUT_PHASE = 32'h0002_0000;
 
+  localparam int unsigned TAG_START = 32'h0000_0001;
+  localparam int unsigned TAG_RAMP = 32'h0000_0002;
+  localparam int TAG_PROFILE_SHIFT = 4;
+
   localparam int RESP_OKAY = 0;
   localparam int RESP_ERROR = 1;
   localparam int RESP_EITHER = 2;
@@ -83,6 +93,7 @@ package fw_tb_pkg;
   localparam int INFO_LAST_FE_CYCLE = 16;
   localparam int INFO_DEEP_IDLE_EN = 17;
   localparam int INFO_NEXT_PERIOD = 18;
+  localparam int INFO_DEEP_ENTRIES = 19;
 
   // ==========================================================================
   // Random source

@@ -28,7 +28,7 @@ localparam int unsigned SHADOW_GLOBALS[19] = '{
     REG_IRQ_EN
 };
 
-localparam int unsigned COUNTER_REGS[9] = '{
+localparam int unsigned COUNTER_REGS[11] = '{
     REG_STATUS,
     REG_CFG_ERR,
     REG_IRQ_RAW,
@@ -37,7 +37,9 @@ localparam int unsigned COUNTER_REGS[9] = '{
     REG_LATE_CAUSE,
     REG_OVERRUN_COUNT,
     REG_FRAME_STATUS,
-    REG_IRQ_EN
+    REG_IRQ_EN,
+    REG_DEEP_IDLE_FLAG,
+    REG_DEEP_IDLE_CNT
 };
 
 task automatic check_counters();
@@ -285,8 +287,10 @@ endtask
 
 task automatic test_fcw_exact();
   timing_s     t;
+  profile_s    x;
   int unsigned len;
   int unsigned start;
+  longint      starts;
 
   for (int f = 0; f < 3; f++) begin
     t = random_timing(24);
@@ -300,6 +304,31 @@ task automatic test_fcw_exact();
     play_frame();
     check_counters();
   end
+
+  // Ramps back to back: with IDLE = 1 the ramp of chirp n + 1 starts one
+  // tick after the end of chirp n, and only o_fcw_start marks it. Each start
+  // word is the previous end word, so no return is needed.
+  t = '{tx_lead: 0, tx_lag: 0, rx_lead: 0, rx_lag: 0, adc_div: 1};
+  write_timing(t);
+  x = random_profile(t, MIN_STEPS, 0, 1'b0);
+  x.idle      = 1;
+  x.steps     = rnd_range(MIN_STEPS, 40);
+  x.slope     = rnd_range(1, 255) << 16;
+  x.adc_start = 0;
+  x.adc_count = 0;
+  write_profile(0, x);
+  x.start = x.start + (x.slope >> 16) * x.steps;
+  x.slope = -x.slope;
+  write_profile(NUM_PROFILES - 1, x);
+  for (int i = 0; i < 4; i++) begin
+    wr(32'(REG_TABLE_BASE) + 4 * i, table_entry((i % 2 == 0) ? 0 : NUM_PROFILES - 1, 0, 0));
+  end
+  write_subframe(0, 0, 4, 2, 1, 0);
+  commit_wait();
+  starts = fcw_starts;
+  play_frame();
+  check_counters();
+  if (fcw_starts - starts != 8) fail($sformatf("%0d ramp starts in 8 chirps", fcw_starts - starts));
   expect_activity(100);
 endtask
 

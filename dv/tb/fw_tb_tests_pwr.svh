@@ -23,6 +23,7 @@ logic                     trigger_sync;
 longint                   pwr_releases         [NUM_DOMAINS] = '{default: 0};
 longint                   pwr_rise_at          [NUM_DOMAINS] = '{default: -1};
 longint                   pwr_deep_drops = 0;
+longint                   pwr_deep_rises = 0;
 logic                     pwr_deep_prev = 1'b0;
 
 function automatic void pwr_monitor();
@@ -61,6 +62,7 @@ function automatic void pwr_monitor();
     if (!pwr_req[d] && pwr_req_prev[d]) pwr_releases[d]++;
   end
   if (!deep_idle && pwr_deep_prev) pwr_deep_drops++;
+  if (deep_idle && !pwr_deep_prev) pwr_deep_rises++;
   pwr_deep_prev = deep_idle;
 
   message = fw_model_pwr_sample(cyc, 32'(pwr_req), 32'(pwr_ack_sync), 32'(psel), 32'(trigger_sync),
@@ -650,6 +652,8 @@ task automatic test_deep_idle();
   bit          dump;
   int unsigned data;
   longint      drops;
+  longint      rises;
+  int          entries;
 
   dump = $value$plusargs("VCD=%s", vcd_file);
   if (dump) begin
@@ -705,6 +709,36 @@ task automatic test_deep_idle();
   if (data != 1 << IRQ_FRAME_END) fail($sformatf("IRQ_EN 0x%03x after a write in deep idle", data));
   wr(REG_IRQ_EN, 0);
 
+  note("deep-idle flag, set by an entry and cleared by a one");
+  wait_deep_idle(100);
+  rd(REG_DEEP_IDLE_FLAG, data);
+  if (data != 1) fail($sformatf("DEEP_IDLE_FLAG %0d after an entry", data));
+  if (deep_idle) fail("a DEEP_IDLE_FLAG read did not end deep idle");
+  wr(REG_DEEP_IDLE_FLAG, 0);
+  rd(REG_DEEP_IDLE_FLAG, data);
+  if (data != 1) fail($sformatf("DEEP_IDLE_FLAG %0d after a write of zero", data));
+  wr(REG_DEEP_IDLE_FLAG, 1);
+  rd(REG_DEEP_IDLE_FLAG, data);
+  if (data != 0) fail($sformatf("DEEP_IDLE_FLAG %0d after a write of one", data));
+  wait_deep_idle(100);
+  rd(REG_DEEP_IDLE_FLAG, data);
+  if (data != 1) fail($sformatf("DEEP_IDLE_FLAG %0d after the next entry", data));
+
+  // Each access ends deep idle, and the read of the count shows the entry
+  // that it ends
+  note("deep-idle count of a known number of entries");
+  entries = rnd_range(2, 5);
+  wr(REG_DEEP_IDLE_CNT, 0);
+  rises = pwr_deep_rises;
+  for (int entry = 0; entry < entries; entry++) begin
+    wait_deep_idle(100);
+    idle_cycles(rnd_range(1, 40));
+    if (entry < entries - 1) check_reg(REG_STATUS);
+  end
+  rd(REG_DEEP_IDLE_CNT, data);
+  if (data != entries) fail($sformatf("DEEP_IDLE_CNT %0d after %0d entries", data, entries));
+  if (deep_idle) fail("a DEEP_IDLE_CNT read did not end deep idle");
+
   note("a trigger in deep idle starts the third frame");
   wait_deep_idle(100);
   idle_cycles(rnd_range(100, 2000));
@@ -718,6 +752,13 @@ task automatic test_deep_idle();
   note("deep idle after the run");
   wait_deep_idle(1000);
   idle_cycles(500);
+  rd(REG_DEEP_IDLE_CNT, data);
+  if (longint'(data) != pwr_deep_rises - rises) begin
+    fail($sformatf("DEEP_IDLE_CNT %0d, %0d entries seen on o_deep_idle since the clear", data,
+                   pwr_deep_rises - rises));
+  end
+  rd(REG_DEEP_IDLE_FLAG, data);
+  if (data != 1) fail($sformatf("DEEP_IDLE_FLAG %0d after the run", data));
   $display("METRIC deep_idle_cycles=%0d entries=%0d", fw_model_pwr_info(PWR_INFO_DEEP_CYCLES),
            fw_model_pwr_info(PWR_INFO_DEEP_ENTRIES));
   if (fw_model_pwr_info(PWR_INFO_DEEP_ENTRIES) < 6) fail("fewer deep idle entries than planned");

@@ -27,43 +27,46 @@ module tb_top
   // DUT signals
   // ==========================================================================
 
-  logic                                       clk;
-  logic                                       rst_n;
-  logic                                       psel;
-  logic                                       penable;
-  logic                                       pwrite;
-  logic        [ APB_ADDR_W-1:0]              paddr;
-  logic        [ APB_DATA_W-1:0]              pwdata;
-  logic        [            3:0]              pstrb;
-  logic        [            2:0]              pprot;
-  logic        [ APB_DATA_W-1:0]              prdata;
-  logic                                       pready;
-  logic                                       pslverr;
-  logic                                       irq;
-  logic                                       trigger;
-  logic        [      FCW_W-1:0]              fcw;
-  logic                                       fcw_valid;
-  logic        [     NUM_TX-1:0]              tx_en;
-  logic        [     NUM_TX-1:0][PHASE_W-1:0] tx_phase;
-  logic                                       rx_en;
-  logic                                       adc_win;
-  logic                                       adc_sample;
-  logic        [NUM_DOMAINS-1:0]              pwr_req;
-  logic        [NUM_DOMAINS-1:0]              pwr_ack;
-  logic                                       deep_idle;
-  logic                                       dn_level;
-  logic        [     CODE_W-1:0]              dn_code;
-  logic        [    THERM_W-1:0]              dn_therm;
-  logic        [    THERM_W-1:0]              up_therm;
-  logic                                       up_echo_en;
-  logic                                       fs_strobe;
-  logic        [     CODE_W-1:0]              fs_code;
+  logic                                         clk;
+  logic                                         rst_n;
+  logic                                         psel;
+  logic                                         penable;
+  logic                                         pwrite;
+  logic        [   APB_ADDR_W-1:0]              paddr;
+  logic        [   APB_DATA_W-1:0]              pwdata;
+  logic        [              3:0]              pstrb;
+  logic        [              2:0]              pprot;
+  logic        [   APB_DATA_W-1:0]              prdata;
+  logic                                         pready;
+  logic                                         pslverr;
+  logic                                         irq;
+  logic                                         trigger;
+  logic        [        FCW_W-1:0]              fcw;
+  logic                                         fcw_valid;
+  logic                                         fcw_start;
+  logic                                         fcw_ramp;
+  logic        [PROFILE_IDX_W-1:0]              fcw_profile;
+  logic        [       NUM_TX-1:0]              tx_en;
+  logic        [       NUM_TX-1:0][PHASE_W-1:0] tx_phase;
+  logic                                         rx_en;
+  logic                                         adc_win;
+  logic                                         adc_sample;
+  logic        [  NUM_DOMAINS-1:0]              pwr_req;
+  logic        [  NUM_DOMAINS-1:0]              pwr_ack;
+  logic                                         deep_idle;
+  logic                                         dn_level;
+  logic        [       CODE_W-1:0]              dn_code;
+  logic        [      THERM_W-1:0]              dn_therm;
+  logic        [      THERM_W-1:0]              up_therm;
+  logic                                         up_echo_en;
+  logic                                         fs_strobe;
+  logic        [       CODE_W-1:0]              fs_code;
 
-  int unsigned                                pwr_wake_lat   [NUM_DOMAINS];
-  int unsigned                                pwr_off_lat    [NUM_DOMAINS];
-  logic        [NUM_DOMAINS-1:0]              pwr_ack_enable;
-  pwr_mode_e                                  pwr_mode       [NUM_DOMAINS];
-  int unsigned                                pwr_slow_off   [NUM_DOMAINS];
+  int unsigned                                  pwr_wake_lat   [NUM_DOMAINS];
+  int unsigned                                  pwr_off_lat    [NUM_DOMAINS];
+  logic        [  NUM_DOMAINS-1:0]              pwr_ack_enable;
+  pwr_mode_e                                    pwr_mode       [NUM_DOMAINS];
+  int unsigned                                  pwr_slow_off   [NUM_DOMAINS];
 
   // ==========================================================================
   // Design under test and its surroundings
@@ -76,37 +79,40 @@ module tb_top
       .TABLE_DEPTH (TABLE_DEPTH),
       .TS_DEPTH    (TS_DEPTH)
   ) dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_psel      (psel),
-      .i_penable   (penable),
-      .i_pwrite    (pwrite),
-      .i_paddr     (paddr),
-      .i_pwdata    (pwdata),
-      .i_pstrb     (pstrb),
-      .i_pprot     (pprot),
-      .o_prdata    (prdata),
-      .o_pready    (pready),
-      .o_pslverr   (pslverr),
-      .o_irq       (irq),
-      .i_trigger   (trigger),
-      .o_fcw       (fcw),
-      .o_fcw_valid (fcw_valid),
-      .o_tx_en     (tx_en),
-      .o_tx_phase  (tx_phase),
-      .o_rx_en     (rx_en),
-      .o_adc_win   (adc_win),
-      .o_adc_sample(adc_sample),
-      .o_pwr_req   (pwr_req),
-      .i_pwr_ack   (pwr_ack),
-      .o_deep_idle (deep_idle),
-      .o_dn_level  (dn_level),
-      .o_dn_code   (dn_code),
-      .i_dn_therm  (dn_therm),
-      .i_up_therm  (up_therm),
-      .o_up_echo_en(up_echo_en),
-      .o_fs_strobe (fs_strobe),
-      .o_fs_code   (fs_code)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .i_pstrb      (pstrb),
+      .i_pprot      (pprot),
+      .o_prdata     (prdata),
+      .o_pready     (pready),
+      .o_pslverr    (pslverr),
+      .o_irq        (irq),
+      .i_trigger    (trigger),
+      .o_fcw        (fcw),
+      .o_fcw_valid  (fcw_valid),
+      .o_fcw_start  (fcw_start),
+      .o_fcw_ramp   (fcw_ramp),
+      .o_fcw_profile(fcw_profile),
+      .o_tx_en      (tx_en),
+      .o_tx_phase   (tx_phase),
+      .o_rx_en      (rx_en),
+      .o_adc_win    (adc_win),
+      .o_adc_sample (adc_sample),
+      .o_pwr_req    (pwr_req),
+      .i_pwr_ack    (pwr_ack),
+      .o_deep_idle  (deep_idle),
+      .o_dn_level   (dn_level),
+      .o_dn_code    (dn_code),
+      .i_dn_therm   (dn_therm),
+      .i_up_therm   (up_therm),
+      .o_up_echo_en (up_echo_en),
+      .o_fs_strobe  (fs_strobe),
+      .o_fs_code    (fs_code)
   );
 
   fw_tb_pwr #(
@@ -161,6 +167,7 @@ module tb_top
   bit                        rst_prev;
   longint                    tx_rises;
   longint                    fcw_words;
+  longint                    fcw_starts;
   longint                    adc_samples;
   longint                    frames_seen;
   longint                    fs_cycle;
@@ -205,6 +212,9 @@ module tb_top
     if (irq !== 1'b0) fail("o_irq high in reset");
     if (fcw !== '0) fail($sformatf("o_fcw 0x%08x in reset", fcw));
     if (fcw_valid !== 1'b0) fail("o_fcw_valid high in reset");
+    if (fcw_start !== 1'b0) fail("o_fcw_start high in reset");
+    if (fcw_ramp !== 1'b0) fail("o_fcw_ramp high in reset");
+    if (fcw_profile !== '0) fail("o_fcw_profile not zero in reset");
     if (tx_en !== '0) fail("o_tx_en high in reset");
     if (tx_phase !== '0) fail("o_tx_phase not zero in reset");
     if (rx_en !== 1'b0) fail("o_rx_en high in reset");
@@ -219,6 +229,11 @@ module tb_top
     if (fs_code !== '0) fail("o_fs_code not zero in reset");
   endfunction
 
+  function automatic string tag_text(input int unsigned tag);
+    return $sformatf("start %0d ramp %0d profile %0d", tag & 1, (tag >> 1) & 1,
+                     tag >> TAG_PROFILE_SHIFT);
+  endfunction
+
   function automatic void compare_outputs();
     int unsigned exp_fcw;
     int unsigned exp_phase;
@@ -226,12 +241,17 @@ module tb_top
     int unsigned care;
     int unsigned alt_fcw;
     int unsigned alt_phase;
+    int unsigned exp_tag;
+    int unsigned alt_tag;
     int unsigned got_flags;
     int unsigned got_phase;
+    int unsigned got_tag;
     int          alt;
     longint      ft;
 
     alt = fw_model_step(cyc, exp_fcw, exp_phase, exp_flags, care, alt_fcw, alt_phase);
+    exp_tag = fw_model_fcw_tag(alt_tag);
+    got_tag = 32'(fcw_start) | (32'(fcw_ramp) << 1) | (32'(fcw_profile) << TAG_PROFILE_SHIFT);
     got_phase = 32'(tx_phase);
     got_flags = 32'(fcw_valid) | (32'(rx_en) << 1) | (32'(adc_win) << 2) | (32'(adc_sample) << 3) |
         (32'(fs_strobe) << 4) | (32'(irq) << 5) | (32'(tx_en) << OUT_TX_SHIFT);
@@ -256,15 +276,34 @@ module tb_top
              alt_phase
              ));
       end
+      if (got_tag !== exp_tag && got_tag !== alt_tag) begin
+        fail($sformatf(
+             "FT %0d FCW tag %s, expected %s or held %s after ABORT",
+             ft,
+             tag_text(got_tag),
+             tag_text(exp_tag),
+             tag_text(alt_tag)
+             ));
+      end
     end else begin
       if ((care & OUT_FCW) != 0 && fcw !== exp_fcw) begin
         fail($sformatf("FT %0d o_fcw 0x%08x, expected 0x%08x", ft, fcw, exp_fcw));
+      end
+      if ((care & OUT_FCW) != 0 && got_tag !== exp_tag) begin
+        fail($sformatf(
+             "FT %0d FCW tag %s with o_fcw 0x%08x, expected %s",
+             ft,
+             tag_text(got_tag),
+             fcw,
+             tag_text(exp_tag)
+             ));
       end
       if ((care & OUT_PHASE) != 0 && got_phase !== exp_phase) begin
         fail($sformatf("FT %0d o_tx_phase 0x%06x, expected 0x%06x", ft, got_phase, exp_phase));
       end
     end
-    fw_model_observe(32'(fcw), got_phase);
+    fw_model_observe(32'(fcw), got_phase, got_tag);
+    fw_model_deep_idle(cyc, 32'(deep_idle));
 
     if (((got_flags ^ exp_flags) & care & 32'hFFFF) != 0) begin
       fail($sformatf(
@@ -285,6 +324,7 @@ module tb_top
       frames_seen++;
     end
     if (fcw_valid) fcw_words++;
+    if (fcw_valid && fcw_start) fcw_starts++;
     if (adc_sample) adc_samples++;
     for (int t = 0; t < NUM_TX; t++) if (tx_en[t] && !tx_prev[t]) tx_rises++;
     tx_prev = tx_en;
@@ -724,6 +764,7 @@ module tb_top
     model_errors   = 0;
     tx_rises       = 0;
     fcw_words      = 0;
+    fcw_starts     = 0;
     adc_samples    = 0;
     frames_seen    = 0;
     fs_cycle       = -1;
