@@ -50,7 +50,9 @@ transmitter, receiver and ADC edge, interrupt and register read. The tests of
    ==================== ============================================================
    smoke                Reset values, register and table access, one short frame
    apb_errors           Reserved addresses, protection, strobes and PSLVERR
-   fcw_exact            Bit-exact frequency words over random profiles and tables
+   fcw_exact            Bit-exact frequency words and their tags over random
+                        profiles and tables, and ramps back to back with an idle
+                        of one tick
    b2b_1000             1,000 chirps with 2 us idle and a profile change on every
                         chirp, no late event
    phases_alt           Transmitter phases and BPM over alternating table entries
@@ -79,7 +81,8 @@ transmitter, receiver and ADC edge, interrupt and register read. The tests of
    pwr_ack_missing      Missing acknowledge and the ACK_TIMEOUT error
    pwr_k_rule           Release rule at the HOLD_MIN boundary
    pwr_random           Random latencies and chirp sequences
-   deep_idle            Deep idle entry and exit between periodic frames
+   deep_idle            Deep idle entry and exit between periodic frames, the
+                        DEEP_IDLE_FLAG and DEEP_IDLE_CNT record of the entries
    time_read            TIME_LO, TIME_HI and TIME_FRAC reads and the 32-bit carry
    time_align           Time load and alignment to the frame-start strobe
    ts_frames            Timestamp pushes and pops while frames run
@@ -148,6 +151,11 @@ and code. The tests of ``csync.list`` are listed in the following table.
    csync_last           LAST slave launches nothing and keeps the round timing
    csync_master_last    LAST master
    csync_auto_round     Rounds started automatically at frame end
+   csync_stuck_up       Upstream wire stuck high, error in the specified cycle, one
+                        count, normal symbols after the wire falls
+   csync_stuck_echo     Echo wire stuck high during a round, the stuck error and
+                        the failed round counted
+   csync_error_pair     Two cascade errors in one cycle add two to the count
    ==================== ============================================================
 
 2.3 Chain
@@ -165,13 +173,24 @@ every device's frame start lands within 250 ps of the master's. The tests of
    chain2               Two devices, small and large builds
    chain4               Four devices
    chain8               Eight devices, the largest chain
-   chain8_asym          Eight devices with forward-to-return asymmetry
+   chain8_asym          Eight devices with +50 ps asymmetry on every hop
+   chain8_asym_neg      Eight devices with -50 ps asymmetry on every hop
+   chain8_asym_rand     Eight devices with a random sign and size of asymmetry,
+                        up to 50 ps, on each hop
+   chain_stuck          A hop's down wire stuck high mid-round and released,
+                        errors on the device behind it, clean rounds and frames
+                        after the release
+   chain_stuck_late     As chain_stuck, with the stuck error at the last cycle of
+                        the round
    chain_wrap           Hop delays within one sampler bin of a whole cycle
    chain_phi_edge       PHI just below a whole cycle on a chained device
    chain_top4           Four large builds chained at the top level, with traffic
    chain_time           Time base alignment across the chain
    chain_deep_idle      Deep idle and wake on every device of a chain
    ==================== ============================================================
+
+``make sweep``, outside CI, runs 100 seeds each of chain8_asym,
+chain8_asym_neg and chain_wrap and prints the worst frame-start error of each.
 
 2.4 Known Issues
 ----------------
