@@ -427,3 +427,124 @@ in flight and the table is cleared (6.3). A reset during a ramp ends it: the
 first update after reset is handled as in section 3.2, so a continuation is a
 tag error. The first register access after reset is served with the usual two
 wait states, and a table access during the post-reset clear is refused.
+
+10 Testbench PLL Model
+======================
+
+The convergence and integration testbenches close the learning loop through a
+model of a fractional-N PLL. The model takes ``o_fcw`` as its commanded word,
+steps once per 40 MHz reference period (every 15 cycles) and reports its
+frequency error on ``i_err`` and ``i_err_valid``. It is a sampled type-II loop
+behind a modulator with a static nonlinearity and a slope-dependent error, so
+every ramp has a start transient, a bend and a slope offset to calibrate.
+
+One FCW unit is f_ref / 2^20 at a synthesizer near 19 GHz, whose output is
+multiplied by four into the 76 GHz to 81 GHz band. A unit is therefore
+152.6 Hz at the antenna, and the 16-bit error range covers +-5.0 MHz.
+
+10.1 Equations
+--------------
+
+Reference edge n falls in cycle tau_n = tau_0 + 15n, and x_n is the word in
+effect in that cycle. The modulator passes the word through a pipeline of D
+reference periods and adds its errors, and the loop integrates the difference
+between the modulator's frequency v and its own output frequency f:
+
+* v_n = x_(n-D) + A sin(2 pi (x_(n-D) mod P) / P) + G (x_(n-D) - x_(n-D-1))
+* phi_n = phi_(n-1) + v_(n-1) - f_(n-1)
+* I_n = I_(n-1) + K_I phi_n
+* f_n = I_n + K_P phi_n
+* m_n = sat16(round(f_n - x_n + w_n))
+
+The first term of v is a periodic INL of the modulator, and the second the
+error of a skew between its two modulation paths, which is proportional to the
+slope. The phase phi counts in FCW units times reference periods, and w_n is
+Gaussian measurement noise. The error m_n is presented on ``i_err`` in cycle
+tau_n + MEAS_LAT, so it is the error against the word in effect at its
+measurement instant, as section 5.1 expects. The loop starts locked, with
+f = I = v and phi = 0, whenever the testbench asserts its lock input.
+
+For a small K_I the loop is the continuous type-II loop with natural frequency
+omega_n = sqrt(K_I) / T_ref and damping K_P / (2 sqrt(K_I)). The gains of the
+three presets were solved for the -3 dB bandwidth of the sampled loop itself.
+
+10.2 Parameters
+---------------
+
+The model's parameters are listed in the following table.
+
+.. table:: PLL model parameters
+
+   ========= ================= ==========================================================
+   Parameter Value             Meaning
+   ========= ================= ==========================================================
+   T_ref     15 cycles         Reference period, 25 ns
+   D         2                 Modulator pipeline in reference periods
+   A         1966 units        INL amplitude, 300 kHz
+   P         2^19 units        INL period, 80 MHz
+   G         0.8               Path skew of 20 ns over T_ref
+   sigma     0 or 655 units    RMS of w, 0 or 100 kHz
+   MEAS_LAT  1 to 255 cycles   Reporting latency, per test (10.4)
+   ========= ================= ==========================================================
+
+The loop presets are listed in the following table with the figures of the
+model alone, with A and G set to zero. The delay is that of a tone at an
+eighth of the bandwidth from the word in effect to the output. It includes
+the (D + 1) T_ref + T_ref / 2 of the sampled path, about 55 cycles.
+
+.. table:: Loop presets
+
+   ========= ======== ========= =========== ========== ========= =============
+   Bandwidth K_P      K_I       omega_n/2pi Overshoot  Peaking   Delay at f/8
+   ========= ======== ========= =========== ========== ========= =============
+   300 kHz   0.031769 0.0005048 143 kHz     20.9 %     2.1 dB    91 cycles
+   1 MHz     0.10133  0.0051351 456 kHz     21.3 %     2.1 dB    51 cycles
+   2 MHz     0.19032  0.018117  857 kHz     21.8 %     2.2 dB    42 cycles
+   ========= ======== ========= =========== ========== ========= =============
+
+10.3 Figure of Merit
+--------------------
+
+The nominal frequency of a ramp in cycle x of its output span is the straight
+line through the tick centres of its nominal words,
+START + SLOPE / 2^16 x (x - s - 4 - 1.5) / 4, with START and SLOPE as the
+sequencer defines them. The error of a ramp is the rms of f_n minus the
+nominal frequency over the measurement instants from s + 4 + LEAD to the end
+of the ramp's output span, short of position 63 x L + L/2. These are the
+instants whose window instant lies in a window of the ramp itself, so they
+form its calibrated span. The figure uses the model's f_n, without noise or
+saturation.
+
+The baseline is the error of the last ramp of a profile played before LEARN
+is written. The target is an error at least 20 dB below the baseline at the
+64th learned ramp of each profile. With noise, the same must hold after every
+100 learned ramps up to 1,000, with NSAT_COUNT at zero and NODE_SAT never set.
+
+10.4 Test Settings
+------------------
+
+Every test plays two profiles alternately, an up chirp and a down chirp over
+about the same band, so that the return between them stays within the loop's
+range. The settings of each loop bandwidth are listed in the following table.
+NODE_LIMIT is 0x18000 in every test.
+
+.. table:: Settings per bandwidth
+
+   ========= ======== ==== ========== ========= ============== ============= ============
+   Bandwidth MEAS_LAT LEAD GAIN_SHIFT SEG_SHIFT Rates (MHz/us) STEPS         Idle (ticks)
+   ========= ======== ==== ========== ========= ============== ============= ============
+   300 kHz   32       180  4          5, 5      +3, -2         900, 1350     64, 80
+   1 MHz     40       90   4          4, 5      +8, -10        600, 480      40, 32
+   2 MHz     25       80   4          4, 4      +18, -14       500, 643      40, 32
+   ========= ======== ==== ========== ========= ============== ============= ============
+
+The noise test uses the 1 MHz settings with a sigma of 100 kHz. The
+integration tests use the 1 MHz settings behind the sequencer, with IDLE of 1
+and 2 ticks, or 1 tick for both profiles.
+
+LEAD must exceed the model's pure delay of about 55 cycles, by well under the
+node spacing of 4 x L cycles. With 16-update segments a LEAD of 110 cycles
+already makes the 2 MHz loop diverge. The idle between two ramps
+is kept either at one or two ticks or longer than LEAD, because an idle just
+short of LEAD gives the last window of a ramp a single sample of the next
+ramp's start, and that node then drifts.
