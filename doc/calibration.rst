@@ -35,7 +35,8 @@ following table.
 The node table holds NUM_PROFILES x 64 words: 1,024 in the large build and
 256 in the small one. Register offsets are the same in both builds. The
 SEG_SHIFT registers, PROF_EN bits and table words of profiles that a build
-lacks read as zero and ignore writes without an error.
+lacks read as zero and ignore writes. The error cases of section 6.1 apply to
+them as to those of existing profiles.
 
 1.2 Notation
 ------------
@@ -134,7 +135,10 @@ the end of its ``o_pready`` cycle. A ramp uses the shadow values of the cycle
 of its start update, that is, those written before its start update arrives,
 so a write during a ramp takes effect at the next ramp start. The active copy
 is loaded from the shadow copy at the end of the cycle of every start update
-and of every cycle in which no ramp is open. STATUS shows the active MODE.
+and of every cycle in which no ramp is open, so it holds a ramp's values from
+the cycle after its start update. STATUS shows the active MODE. The rules
+below that name the active MODE in the cycle of a start update mean the
+shadow MODE of that cycle, which the ramp takes.
 
 A ramp of profile q is applied when, in the cycle of its start update, the
 active MODE is APPLY or LEARN, PROF_EN bit q is set, q < NUM_PROFILES and no
@@ -219,9 +223,11 @@ window sum S_k of its node, a 40-bit signed value.
 
 A window closes in the first cycle t whose window instant w lies past the
 window's last position or past the ramp's output span. For a ramp with start
-update in cycle s and N updates, window k < K closes in cycle
-s + 4 + 4 x (k x L + L/2) + MEAS_LAT + LEAD, and window K closes in cycle
-s + 4 + 4N + MEAS_LAT + LEAD. The samples of cycles before it count.
+update in cycle s and N updates, window k closes in cycle
+s + 4 + 4 x min(N, k x L + L/2) + MEAS_LAT + LEAD. The samples of cycles
+before it count. Window K closes with the ramp's end, except in a ramp longer
+than 63 x L + L/2 updates, whose window 63 closes at position 63 x L + L/2.
+The retire cycle (5.4) is taken from the ramp's end in either case.
 
 5.3 Node Update
 ---------------
@@ -284,11 +290,14 @@ wait states: ``o_pready`` is high in the third access cycle, and a write takes
 effect at the end of that cycle. A read returns the value of the first access
 cycle. Every error verdict is taken in the first access cycle.
 
-A table access that is not refused has between 2 and 16 wait states. It is
+A refused transfer, a table access included, has exactly two wait states. A
+table access that is not refused has between 2 and 16 wait states. It is
 served by the table in a cycle in which no playback read, learning write or
 clear uses the table, and it is never delayed by more than 16 cycles. A table
 read returns the node value sign-extended to 32 bits. A table write stores
-bits [23:0] of ``i_pwdata``.
+bits [23:0] of ``i_pwdata``, and the new value is visible to playback reads
+from the cycle after its ``o_pready`` cycle. A CMD write without the CLEAR
+bit has no effect and no error.
 
 While ``i_rst_n`` is low ``o_pready`` is low.
 
@@ -421,7 +430,8 @@ Requests that meet on one resource resolve as listed in the following table.
 9 Reset
 =======
 
-While ``i_rst_n`` is low every output is low or zero, and ``o_pready`` is low.
+From the first clock edge with ``i_rst_n`` low, every output is low or zero,
+and ``o_pready`` is low.
 After reset every register has its reset value, no ramp is open, nothing is
 in flight and the table is cleared (6.3). A reset during a ramp ends it: the
 first update after reset is handled as in section 3.2, so a continuation is a
