@@ -980,8 +980,7 @@ whose width is outside every range of the table is a symbol error.
 The vector holding the falling edge of a pulse is presented in cycle v. The
 device acts on the symbol in cycle v + 3, and pulses ``o_fs_notice`` and
 ``o_error`` for that symbol in cycle v + 5. On a slave ``o_link_activity`` is
-high in cycle c + 2 for every rising edge in the vector of cycle c. A pulse
-that is already high when reset ends is ignored, however long it lasts.
+high in cycle c + 2 for every rising edge in the vector of cycle c.
 
 A pulse is judged before its falling edge once no falling edge could give an
 accepted width. Let the vector holding the rising edge be presented in cycle
@@ -995,11 +994,28 @@ falling edge of a stuck pulse makes no symbol and no error, and the next
 rising edge starts a new pulse. A pulse that falls in the vector of cycle d or
 earlier is judged at its falling edge.
 
+A wire that is high in the vector of the first cycle after reset (10.1),
+cycle r, is taken as a pulse whose rising edge lies in that vector with n = 8,
+so d = r + 6. It makes no link activity and no symbol when it falls. If bit 7
+of the vector of cycle r + 6 is still 1, it is a stuck pulse as above, acted
+on in cycle r + 9. A wire held high from power-up is therefore reported once
+and then ignored until it falls.
+
 On a slave a stuck pulse on the upstream wire raises CSYNC_ERROR whether or
 not a round runs. A stuck pulse on the echo wire counts only on a device with
-a downstream side and only while a round runs, with cycle d + 3 no later than
-g_R + 2111 (9.4). In a round a stuck pulse also fails its side (9.5), so the
-round raises its own error at the round end.
+a downstream side, and only when a round takes it. A round takes the events
+that the device acts on from the cycle after ROUND_ACTIVE rises (s + 2 on the
+master, v + 5 of the ROUND on a slave, 9.4) through cycle g_R + 2111, the last
+cycle before the round end. A stuck pulse that a round takes also fails its
+side (9.5), so the round raises its own error in cycle g_R + 2112. The stuck
+error itself comes in cycle d + 5, which is the round-end cycle when d + 3 =
+g_R + 2110 and the cycle after it when d + 3 = g_R + 2111.
+
+On the master the rounds of one request run back to back with ROUND_ACTIVE
+high, and the 64 cycles from g_R + 2112 to R0(i + 1) - 1 between two of them
+belong to the next round. A stuck echo pulse acted on there counts at once
+and fails the next round, as does any other echo pulse there. After the last
+round no round takes an echo pulse.
 
 9.4 Rounds
 ----------

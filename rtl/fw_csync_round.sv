@@ -75,8 +75,6 @@ module fw_csync_round
   assign take         = !active_r && i_start_pending && !i_abort;
   assign at_end       = active_r && !i_abort && (time_r == RT_W'(ROUND_END - 1));
   assign repeat_round = at_end && is_master && (rounds_left_r != '0);
-  assign final_err_up = up_side && (err_up_r || (up_next_r != INDEX_W'(NUM_PROBES)));
-  assign final_err_dn = dn_side && err_dn_r;
   assign o_clear      = take || repeat_round;
 
   always_ff @(posedge i_clk) begin
@@ -325,10 +323,21 @@ module fw_csync_round
 
   logic up_stuck_event;
   logic echo_stuck_event;
+  logic late_up;
+  logic late_dn;
 
   assign up_stuck_event   = active_r && up_side && i_up_stuck;
   assign echo_stuck_event = active_r && dn_side && i_echo_stuck;
   assign o_echo_stuck     = echo_stuck_event;
+
+  // The error flags lag their events by a cycle, so the round end also takes
+  // the events of its own cycle. Every slot and echo window has closed by
+  // then, so any symbol there is an error, and the window arithmetic stays
+  // off the commit path.
+  assign late_up          = up_stuck_event || up_event;
+  assign late_dn          = echo_stuck_event || echo_event;
+  assign final_err_up     = up_side && (err_up_r || late_up || (up_next_r != INDEX_W'(NUM_PROBES)));
+  assign final_err_dn     = dn_side && (err_dn_r || late_dn);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -441,6 +450,11 @@ module fw_csync_round
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (at_end && dn_side) |-> (probe_index_r == INDEX_W'(NUM_PROBES)))
   else $error("fw_csync_round: round ended before every probe was launched");
+
+  a_windows_closed_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    at_end |-> !cur_valid_r && !(up_event && up_good))
+  else $error("fw_csync_round: slot or echo window still open at the round end");
 
   a_no_sample_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

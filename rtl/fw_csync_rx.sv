@@ -35,6 +35,7 @@ module fw_csync_rx
 
   logic [THERM_W-1:0] therm_r;
   logic               last_r;
+  logic [        1:0] wake_r;
   logic               edge_rise;
   logic               edge_fall;
   logic [ ONES_W-1:0] ones;
@@ -43,14 +44,17 @@ module fw_csync_rx
   logic [LTIME_W-1:0] edge_time;
 
   // The last level resets high so that a pulse already on the wire when
-  // reset ends gives no rising edge and is ignored.
+  // reset ends gives no rising edge and no symbol. wake_r[1] marks the
+  // first vector after reset, from which such a pulse is timed instead.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       therm_r <= '1;
       last_r  <= 1'b1;
+      wake_r  <= 2'b01;
     end else begin
       therm_r <= i_therm;
       last_r  <= therm_r[THERM_W-1];
+      wake_r  <= {wake_r[0], 1'b0};
     end
   end
 
@@ -86,6 +90,8 @@ module fw_csync_rx
   logic               rise_early_r;
   logic [LTIME_W-1:0] edge_time_r;
   logic               high_r;
+  logic               held_r;
+  logic               reset_high;
   logic [ HIGH_W-1:0] high_cycles_r;
   logic [LTIME_W-1:0] rise_time_r;
   logic               stuck;
@@ -115,21 +121,33 @@ module fw_csync_rx
   // when the rising vector holds more than LONG_ONES ones, and one later
   // otherwise, so the count of an early edge starts at one. The pulse is
   // dropped there, and its falling edge finds high_r low and makes nothing.
+  //
+  // A wire high in the first vector after reset is held in held_r and timed
+  // as an early edge in that vector. held_r is set a cycle sooner than high_r
+  // would be, so its count starts at zero. It never makes a symbol, and only
+  // the stuck limit can report the pulse.
+  assign reset_high = wake_r[1] && therm_r[THERM_W-1];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       high_r        <= 1'b0;
+      held_r        <= 1'b0;
       high_cycles_r <= '0;
     end else if (rise_r) begin
       high_r        <= 1'b1;
       high_cycles_r <= HIGH_W'(rise_early_r);
+    end else if (reset_high) begin
+      held_r        <= 1'b1;
+      high_cycles_r <= '0;
     end else if (fall_r || stuck) begin
       high_r <= 1'b0;
-    end else if (high_r) begin
+      held_r <= 1'b0;
+    end else if (high_r || held_r) begin
       high_cycles_r <= high_cycles_r + 1'b1;
     end
   end
 
-  assign stuck = high_r && !fall_r && (high_cycles_r == HIGH_W'(LONG_CYCLES));
+  assign stuck = (high_r || held_r) && !fall_r && (high_cycles_r == HIGH_W'(LONG_CYCLES));
   assign width = edge_time_r[PULSE_W-1:0] - rise_time_r[PULSE_W-1:0];
 
   always_comb begin
@@ -189,13 +207,17 @@ module fw_csync_rx
   else $error("fw_csync_rx: rising and falling edge in one cycle");
 
   a_rise_pairs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rise_r |-> !high_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rise_r |-> !(high_r || held_r))
   else $error("fw_csync_rx: rising edge while the pulse is high");
 
   a_stuck_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    high_r |-> (high_cycles_r <= HIGH_W'(LONG_CYCLES)))
+    (high_r || held_r) |-> (high_cycles_r <= HIGH_W'(LONG_CYCLES)))
   else $error("fw_csync_rx: pulse kept past the stuck limit");
+
+  a_held_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(high_r && held_r))
+  else $error("fw_csync_rx: pulse from reset and a new pulse at once");
 
   a_symbol_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

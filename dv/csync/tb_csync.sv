@@ -22,6 +22,7 @@ module tb_csync
   // verilog_format: off
   localparam real    START_PS     = 10000.0;
   localparam longint RESET_CYCLES = 16;
+  localparam longint FIRST_VECTOR = RESET_CYCLES - 1;
   localparam longint WATCHDOG     = 60000;
   localparam int     SLOTS        = 64;
   localparam longint ROUND_END    = 2112;
@@ -224,6 +225,8 @@ module tb_csync
   bit     ref_in_round = 1'b0;
   longint ref_round_grid;
   longint ref_round_end;
+  longint ref_watch_from;
+  bit     gap_dn_error = 1'b0;
   longint ref_active_until = -1;
   int     ref_rounds_left = 0;
   longint ref_frame_end = -1;
@@ -272,6 +275,17 @@ module tb_csync
     vector_cycle = rise_cycle + 1;
     while (512 * (vector_cycle - rise_cycle) + 64 * longint'(ones) <= FS_LONGEST) vector_cycle++;
     return vector_cycle;
+  endfunction
+
+  // A wire high in the first vector after reset is timed as a rising edge in
+  // that vector with every bit set. It makes no edge, so the receiver model
+  // never reports it, and only the stuck limit can.
+  function automatic void track_reset(int side, longint at_cycle, logic [THERM_W-1:0] vector);
+    fw_chain_rx_reset(side);
+    rx_high[side]       = vector[THERM_W-1];
+    rx_stuck[side]      = 1'b0;
+    rx_rise_cycle[side] = at_cycle;
+    rx_rise_ones[side]  = THERM_W;
   endfunction
 
   function automatic int track_stuck(int side, longint at_cycle, logic [THERM_W-1:0] vector,
@@ -335,14 +349,21 @@ module tb_csync
     return (launch.width == FS_WIDTH) ? "FS" : "ROUND";
   endfunction
 
-  // Round start at grid instant g, from the ROUND decode or the master command
-  function automatic void begin_round(longint grid, longint round_rise, bit upstream_side);
+  // Round start at grid instant g, from the ROUND decode or the master
+  // command. Events acted on from watch_from belong to the round.
+  function automatic void begin_round(longint grid, longint round_rise, bit upstream_side,
+                                      longint watch_from);
     ref_in_round   = 1'b1;
     ref_round_grid = grid;
     ref_round_end  = grid + ROUND_END;
+    ref_watch_from = watch_from;
     echo_off_cycle = ref_round_end + HOP;
     if (upstream_side) fw_chain_up_begin(round_rise);
     fw_chain_dn_begin();
+
+    // A zero-width pulse fails the side for an echo error of the gap
+    if (gap_dn_error) fw_chain_dn_pulse(0, 0);
+    gap_dn_error = 1'b0;
     expect_launch(grid + 32, 0, 8, ROUND_WIDTH, -1);
     if (!cfg.last) echo_on_cycle = expect_launches[$].rise_cycle + ROUND_WIDTH + ECHO_ON;
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -353,6 +374,7 @@ module tb_csync
 
   // Launches that would rise after the abort cycle never come
   function automatic void abort_round(longint abort_cycle);
+    gap_dn_error = 1'b0;
     if (!ref_in_round) begin
       ref_rounds_left  = 0;
       ref_active_until = abort_cycle;
@@ -426,6 +448,21 @@ module tb_csync
     return ref_pending_from >= 0 && at_cycle <= ref_frame_end;
   endfunction
 
+  // The round takes the events acted on from its watch start through
+  // g_R + 2111. On the master the cycles between two rounds of one request
+  // belong to the next round.
+  function automatic bit round_takes(longint acted);
+    return ref_in_round && acted >= ref_watch_from && acted < ref_round_end;
+  endfunction
+
+  function automatic bit master_gap(longint acted);
+    return is_master && ref_rounds_left > 0 && acted >= ref_round_end;
+  endfunction
+
+  function automatic bit has_downstream();
+    return !cfg.last && cfg.role != ROLE_SINGLE;
+  endfunction
+
   // Upstream vector of cycle c, as the receiver of 9.3 decodes it
   function automatic void reference_upstream(longint at_cycle, logic [THERM_W-1:0] vector);
     int     result;
@@ -441,7 +478,7 @@ module tb_csync
     if (result == RX_STUCK) begin
       add_error(at_cycle + 5);
       rise = fw_chain_rx_rise(0);
-      if (ref_in_round) fw_chain_up_pulse(rise, rise + 4 * FS_LONGEST);
+      if (round_takes(at_cycle + 3)) fw_chain_up_pulse(rise, rise + 4 * FS_LONGEST);
       return;
     end
     if (result != RX_PULSE) return;
@@ -454,11 +491,11 @@ module tb_csync
         expect_overrun[at_cycle+5] = 1;
         add_error(at_cycle + 5);
       end else begin
-        if (ref_in_round) abort_round(at_cycle + 3);
+        if (ref_in_round && at_cycle + 3 < ref_round_end) abort_round(at_cycle + 3);
         grid = fw_chain_snap(rise, ref_phi);
         frame_start(grid, at_cycle + 5);
       end
-    end else if (ref_in_round) begin
+    end else if (round_takes(at_cycle + 3)) begin
       fw_chain_up_pulse(rise, fall);
     end else if (symbol == SYM_ROUND) begin
       if (frame_pending_or_running(at_cycle + 3)) begin
@@ -466,7 +503,7 @@ module tb_csync
       end else begin
         grid = fw_chain_snap(rise, ref_phi);
         expect_echo_on = at_cycle + 4;
-        begin_round(grid, rise, 1'b1);
+        begin_round(grid, rise, 1'b1, at_cycle + 5);
         expect_echo_off = ref_round_end;
       end
     end else if (symbol == SYM_ERROR) begin
@@ -474,17 +511,45 @@ module tb_csync
     end
   endfunction
 
-  function automatic void reference_echo(longint at_cycle, logic [THERM_W-1:0] vector);
-    int result;
-    result = track_stuck(1, at_cycle, vector, fw_chain_rx_vector(1, at_cycle, int'(vector)));
+  // Echo pulses wait for the cycle in which the device acts on them, three
+  // cycles after their vector, because the master's round can start in
+  // between
+  typedef struct {
+    longint acted;
+    bit     stuck;
+    longint rise;
+    longint fall;
+  } echo_pulse_t;
 
-    // The echo wire is judged only in a round on a device with a downstream side
-    if (result == RX_STUCK && ref_in_round && !cfg.last) begin
-      add_error(at_cycle + 5);
-      fw_chain_dn_pulse(fw_chain_rx_rise(1), fw_chain_rx_rise(1) + 4 * FS_LONGEST);
-    end
-    if (result == RX_PULSE && ref_in_round) begin
-      fw_chain_dn_pulse(fw_chain_rx_rise(1), fw_chain_rx_fall(1));
+  echo_pulse_t echo_pulses[$];
+
+  function automatic void reference_echo(longint at_cycle, logic [THERM_W-1:0] vector);
+    int          result;
+    echo_pulse_t pulse;
+    result = track_stuck(1, at_cycle, vector, fw_chain_rx_vector(1, at_cycle, int'(vector)));
+    if (result != RX_STUCK && result != RX_PULSE) return;
+    pulse.acted = at_cycle + 3;
+    pulse.stuck = result == RX_STUCK;
+    pulse.rise  = fw_chain_rx_rise(1);
+    pulse.fall  = pulse.stuck ? pulse.rise + 4 * FS_LONGEST : fw_chain_rx_fall(1);
+    echo_pulses.push_back(pulse);
+  endfunction
+
+  // The echo wire is judged only in a round on a device with a downstream
+  // side, and a stuck pulse there is an error at once
+  function automatic void act_on_echo(longint at_cycle);
+    echo_pulse_t pulse;
+    while (echo_pulses.size() > 0 && echo_pulses[0].acted <= at_cycle) begin
+      pulse = echo_pulses.pop_front();
+      if (!has_downstream()) continue;
+      if (round_takes(pulse.acted)) begin
+        fw_chain_dn_pulse(pulse.rise, pulse.fall);
+      end else if (master_gap(pulse.acted)) begin
+        gap_dn_error = 1'b1;
+      end else begin
+        continue;
+      end
+      if (pulse.stuck) add_error(pulse.acted + 2);
     end
   endfunction
 
@@ -541,7 +606,8 @@ module tb_csync
       master_next_round = cycle;
     end
     if (is_master && ref_rounds_left > 0 && !ref_in_round && cycle == master_next_round) begin
-      begin_round(cycle + 32, 0, 1'b0);
+      begin_round(cycle + 32, 0, 1'b0,
+                  (ref_rounds_left == int'(cfg.rounds)) ? cycle + 2 : ref_round_end);
       ref_rounds_left--;
       master_next_round = cycle + ROUND_PERIOD;
     end
@@ -553,13 +619,14 @@ module tb_csync
                       echo_stuck_until);
     up_therm <= up_vector;
     dn_therm <= dn_vector;
-    if (cycle == RESET_CYCLES) begin
-      fw_chain_rx_reset(0);
-      fw_chain_rx_reset(1);
+    if (cycle == FIRST_VECTOR) begin
+      track_reset(0, cycle, up_vector);
+      track_reset(1, cycle, dn_vector);
     end
-    if (cycle >= RESET_CYCLES) begin
+    if (cycle >= FIRST_VECTOR) begin
       reference_upstream(cycle, up_vector);
       reference_echo(cycle, dn_vector);
+      act_on_echo(cycle);
       if (ref_in_round && cycle == ref_round_end) end_round();
     end
     if (cycle % 1024 == 0) begin
@@ -918,6 +985,27 @@ module tb_csync
     return edge_time(grid + 32 * longint'(slot) + 14) + rng.uniform_range(0.0, 6.0 * CYCLE_PS);
   endfunction
 
+  // Sampler time of bit 7 of the vector of a cycle
+  function automatic real last_bit_time(longint vector_cycle);
+    return edge_time(vector_cycle) - real'(PHY_RX_LAT) * CYCLE_PS + real'(THERM_W - 1) * BIN_PS;
+  endfunction
+
+  // Errors counted in one cycle, and the total
+  function automatic void expect_counted(longint at_cycle, int count);
+    int seen;
+    seen = counted_at.exists(at_cycle) ? counted_at[at_cycle] : 0;
+    if (seen != count) begin
+      note_error($sformatf("%0d errors in cycle %0d, expected %0d", seen, at_cycle, count));
+    end
+  endfunction
+
+  function automatic void expect_totals(int rounds, int failed, int counted);
+    if (rounds_done != rounds || rounds_errored != failed || errors_counted != counted) begin
+      note_error($sformatf("%0d rounds, %0d failed, %0d errors, expected %0d, %0d and %0d",
+                           rounds_done, rounds_errored, errors_counted, rounds, failed, counted));
+    end
+  endfunction
+
   function automatic real stuck_length(int shortest, int longest);
     return real'(rng.range(shortest, longest)) * CYCLE_PS + rng.uniform_range(0.0, CYCLE_PS);
   endfunction
@@ -1150,6 +1238,151 @@ module tb_csync
         if (errors_counted != ((variant == 0) ? 2 : 3)) begin
           note_error($sformatf("%0d errors counted", errors_counted));
         end
+      end
+
+      // A stuck pulse acted on in cycle g_R + 2110, 2111 or 2112 of a round,
+      // for seeds 1 to 3 in turn. The first two fail the round, the last is
+      // outside it. Upstream wire of a slave for seeds 1 to 3, echo wire of a
+      // master for 4 to 6.
+      "csync_stuck_end": begin
+        int     offset;
+        bit     echo_side;
+        int     ones;
+        longint grid;
+        longint acted;
+        real    from_ps;
+        real    until_ps;
+        bit     side_failed;
+        offset    = int'(ROUND_END) - 2 + (seed - 1) % 3;
+        echo_side = ((seed - 1) / 3) % 2 == 1;
+        setup(echo_side, echo_side ? 0.0 : rng.uniform_range(0.0, 512.0));
+        build_hops(JITTER_PS);
+        wait_reset();
+        if (echo_side) begin
+          wait_cycles(20);
+          request_rounds();
+        end else begin
+          slave_rounds(1, FAULT_NONE, 0);
+          up_round(cycle + 40, FAULT_NONE, 0);
+        end
+        while (!ref_in_round) @(posedge clk);
+        grid     = ref_round_grid;
+        acted    = grid + longint'(offset);
+        ones     = rng.range(1, THERM_W);
+        from_ps  = stuck_start(acted - 3 - stuck_cycle(0, ones), ones);
+        until_ps = from_ps + stuck_length(10, 40);
+        $display("stuck pulse to be acted on in cycle g_R + %0d = %0d", offset, acted);
+        if (echo_side) begin
+          echo_stuck_from  = from_ps;
+          echo_stuck_until = until_ps;
+          wait_rounds();
+          side_failed = ref_err_dn;
+          wait_cycles(40);
+          request_frame();
+          while (cycle <= ref_frame_end + 4) @(posedge clk);
+        end else begin
+          up_stuck_from  = from_ps;
+          up_stuck_until = until_ps;
+          while (cycle < grid + ROUND_END + 60) @(posedge clk);
+          side_failed = ref_err_up;
+          slave_rounds(1, FAULT_NONE, 0);
+          slave_frame();
+        end
+        if (stuck_seen[echo_side].size() != 1 || stuck_seen[echo_side][0] != acted - 3) begin
+          note_error("stuck pulse not decided in the planned vector");
+        end
+        case (offset)
+          ROUND_END - 2: expect_counted(grid + ROUND_END, 2);
+          ROUND_END - 1: begin
+            expect_counted(grid + ROUND_END, 1);
+            expect_counted(grid + ROUND_END + 1, 1);
+          end
+          default: expect_counted(grid + ROUND_END + 2, echo_side ? 0 : 1);
+        endcase
+        if (side_failed != (offset < ROUND_END)) begin
+          note_error($sformatf("round error flag of the side %0d, expected %0d", side_failed,
+                               offset < ROUND_END));
+        end
+        if (offset < ROUND_END) expect_totals(echo_side ? 1 : 3, 1, 2);
+        else expect_totals(echo_side ? 1 : 3, 0, echo_side ? 0 : 1);
+      end
+
+      // Master with two rounds back to back and a stuck echo pulse acted on
+      // in the 64 cycles between them: the error counts at once and the
+      // second round fails. Seeds 1 and 2 take the first and the last cycle
+      // of the gap.
+      "csync_stuck_gap": begin
+        int     gap;
+        int     ones;
+        longint grid;
+        longint acted;
+        setup(1'b1, 0.0);
+        cfg.rounds = 4'd2;
+        build_hops(JITTER_PS);
+        wait_reset();
+        wait_cycles(20);
+        request_rounds();
+        while (!ref_in_round) @(posedge clk);
+        case (seed)
+          1:       gap = 0;
+          2:       gap = int'(ROUND_PERIOD - ROUND_END) - 1;
+          default: gap = rng.range(1, int'(ROUND_PERIOD - ROUND_END) - 2);
+        endcase
+        grid             = ref_round_grid;
+        acted            = grid + ROUND_END + longint'(gap);
+        ones             = rng.range(1, THERM_W);
+        echo_stuck_from  = stuck_start(acted - 3 - stuck_cycle(0, ones), ones);
+        echo_stuck_until = echo_stuck_from + stuck_length(10, 20);
+        $display("stuck echo pulse to be acted on in cycle %0d, %0d cycles after the round end",
+                 acted, gap);
+        wait_rounds();
+        wait_cycles(40);
+        request_frame();
+        while (cycle <= ref_frame_end + 4) @(posedge clk);
+        check_stuck(1, 1);
+        expect_counted(acted + 2, 1);
+        expect_counted(grid + ROUND_END, 0);
+        expect_counted(grid + ROUND_PERIOD + ROUND_END, 1);
+        expect_totals(2, 1, 2);
+        if (!ref_err_dn || !ref_delay_valid) note_error("the second round did not fail alone");
+      end
+
+      // Upstream wire high from before reset, timed as a rising edge with
+      // every bit set in the first vector after reset. It stays high for long
+      // (seed mod 4 = 1), through bit 7 of vector + 6 (2, stuck), through bit
+      // 7 of vector + 5 (3, not stuck) or for a few cycles (0). A round and a
+      // frame follow.
+      "csync_stuck_reset": begin
+        bit     stuck;
+        longint limit;
+        real    margin_ps;
+        setup(1'b0, rng.uniform_range(0.0, 512.0));
+        build_hops(JITTER_PS);
+        limit         = FIRST_VECTOR + 6;
+        margin_ps        = rng.uniform_range(1.0, CYCLE_PS - 1.0);
+        up_stuck_from = 0.0;
+        case (seed % 4)
+          1:       up_stuck_until = last_bit_time(limit) + stuck_length(1, 400);
+          2:       up_stuck_until = last_bit_time(limit) + margin_ps;
+          3:       up_stuck_until = last_bit_time(limit - 1) + margin_ps;
+          default: up_stuck_until = edge_time(FIRST_VECTOR) + 3.0 * margin_ps;
+        endcase
+        stuck = (seed % 4 == 1) || (seed % 4 == 2);
+        wait_reset();
+        while (edge_time(cycle) < up_stuck_until + 40.0 * CYCLE_PS) @(posedge clk);
+        if (stuck) begin
+          check_stuck(0, 1);
+          if (stuck_seen[0][0] != limit) note_error("stuck pulse not decided in vector + 6");
+        end else begin
+          check_stuck(0, 0);
+        end
+        if (errors_counted != int'(stuck)) begin
+          note_error($sformatf("%0d errors after reset, expected %0d", errors_counted, stuck));
+        end
+        slave_rounds(1, FAULT_NONE, 0);
+        slave_frame();
+        expect_totals(1, 0, int'(stuck));
+        if (frames_started != 1) note_error("no frame after the wire fell");
       end
 
       // FS in the middle of a round aborts it
