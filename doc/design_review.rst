@@ -69,8 +69,11 @@ regression lists (bench, test).
          ramp, so every chirp is late
    C-1   A slave's upstream wire sticks high. A pulse is       High     A pulse is a symbol error as soon as its width csync csync_stuck_up,
          judged only at its falling edge, so the slave never            passes the longest legal width while the wire  csync_stuck_echo,
-         sees another symbol, never starts a frame and raises           is high; the wire is then ignored until it     chain chain_stuck
-         no error                                                       falls
+         sees another symbol, never starts a frame and raises           is high, also for a wire high from reset; the  csync_stuck_end,
+         no error                                                       wire is then ignored until it falls            csync_stuck_gap,
+                                                                                                                       csync_stuck_reset,
+                                                                                                                       chain chain_stuck,
+                                                                                                                       chain_stuck_late
    C-2   A stuck echo and a failed round end in one cycle add  Medium   CSYNC_ERR_CNT adds the number of errors of the csync csync_error_pair
          one to CSYNC_ERR_CNT                                           cycle, saturating
    C-3   STATUS.DEEP_IDLE and PWR_STATUS.DEEP_IDLE can never   Low      The dead fields are removed; DEEP_IDLE_FLAG    top deep_idle

@@ -156,6 +156,10 @@ and code. The tests of ``csync.list`` are listed in the following table.
    csync_stuck_echo     Echo wire stuck high during a round, the stuck error and
                         the failed round counted
    csync_error_pair     Two cascade errors in one cycle add two to the count
+   csync_stuck_end      Stuck errors acted on in the last cycle of a round and
+                        one cycle either side of it
+   csync_stuck_gap      Stuck echo in the gap between back-to-back rounds
+   csync_stuck_reset    Wire held high from reset, past and short of the limit
    ==================== ============================================================
 
 2.3 Chain
