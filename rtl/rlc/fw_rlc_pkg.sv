@@ -184,13 +184,15 @@ package fw_rlc_pkg;
   // Playback to learning
   // ==========================================================================
 
-  // Output-aligned description of every update, node pushes and ramp ends
+  // Learned ramps only. learn_start comes in the cycle of the start update,
+  // the word fields in the cycle of the output update, and the profile and
+  // segment shift with word_start. Every node value read is pushed in read
+  // order, three cycles after its read.
   typedef struct packed {
-    logic                        valid;
-    logic                        learn;
-    logic                        start;
-    logic                        last;
-    logic                        sat;
+    logic                        learn_start;
+    logic                        word;
+    logic                        word_start;
+    logic                        word_sat;
     logic [RLC_PROFILE_W-1:0]    profile;
     logic [RLC_SHIFT_W-1:0]      seg_shift;
     logic                        node_push;
