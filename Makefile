@@ -51,7 +51,7 @@ GATE_BENCH_rlc       = -f dv/rlc.f $(BENCH_C_rlc)
 GATE_TB_rcs         := tb_top
 GATE_TB_rlc         := tb_rlc
 GATE_TEST_rcs       := smoke
-GATE_TEST_rlc       := rlc_smoke
+GATE_TEST_rlc       := smoke
 GATE_RESET_TB_rcs   := tb_gate
 GATE_RESET_TB_rlc   := tb_rlc_gate
 GATE_PKG             = $(GATE_PKG_$(GATE_BLOCK))
@@ -92,9 +92,13 @@ BENCH_C_top     := dv/model/fw_model.c dv/model/fw_model_pwr.c dv/model/fw_model
 BENCH_C_csync   := dv/model/fw_chain_model.c
 BENCH_C_chain   := dv/model/fw_chain_model.c
 BENCH_C_rlc     := dv/model/fw_rlc_model.c
+BENCH_C_rlc_int := dv/model/fw_rlc_model.c
 
-# The proved properties also run in the top-level simulations
-BENCH_F_top     := -f dv/formal_binds.f
+# The proved properties also run in the top-level and the engine's simulations
+BENCH_F_top      := -f dv/formal_binds.f
+BENCH_F_rlc      := -f dv/rlc_formal_binds.f
+BENCH_F_rlc_conv := -f dv/rlc_formal_binds.f
+BENCH_F_rlc_int  := -f dv/rlc_formal_binds.f
 
 bench_sources = -f $(or $(BENCH_RTL_$(1)),$(RTL_F)) -f dv/$(1).f $(BENCH_F_$(1)) $(BENCH_C_$(1))
 

@@ -276,6 +276,10 @@ learned ramp is in flight. While it is set, the learning settings (MEAS_LAT,
 LEAD, GAIN_SHIFT, NODE_LIMIT and CONV_THRESH), table writes and CLEAR are
 refused with PSLVERR, because a learning write could otherwise overwrite
 their effect up to MEAS_LAT + LEAD + 4 x L/2 + 8 cycles after the ramp ends.
+The verdict is taken in the first access cycle and the write takes effect at
+the end of the ``o_pready`` cycle, so a learned ramp whose start update
+arrives in between uses the new learning setting. Its first output word comes
+after that, so the whole ramp is learned with one setting.
 
 6 Registers
 ===========
