@@ -453,22 +453,24 @@ module fw_rlc_regs
     count_events[CNT_TAG]   = i_play_events.tag_error;
   end
 
-  // A clear keeps the event of its own cycle, and the count stops at all ones
+  // A clear keeps the event of its own cycle, and the count stops at all ones.
+  // The increment is taken from the register alone and the clear selects
+  // after it, to keep the APB decode off the carry chain.
   for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_counter
     logic                   count_clear;
-    logic [RLC_COUNT_W-1:0] count_kept;
+    logic [RLC_COUNT_W-1:0] count_inc;
 
     assign count_clear = reg_write && (sel_r == SEL_COUNTER)
                       && (word_r[CNT_IDX_W-1:0] == CNT_IDX_W'(c));
-    assign count_kept  = count_clear ? '0 : count_r[c];
+    assign count_inc   = count_r[c] + 1'b1;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         count_r[c] <= '0;
-      end else if (count_events[c] && (count_kept != '1)) begin
-        count_r[c] <= count_kept + 1'b1;
-      end else begin
-        count_r[c] <= count_kept;
+      end else if (count_clear) begin
+        count_r[c] <= RLC_COUNT_W'(count_events[c]);
+      end else if (count_events[c] && (count_r[c] != '1)) begin
+        count_r[c] <= count_inc;
       end
     end
   end
