@@ -55,10 +55,11 @@ module fw_rlc_learn_replay
   localparam logic [AGE_W-1:0]     LAST_AGE   = AGE_W'(RLC_TICK_CYCLES - 1);
   localparam logic [FRAC_W-1:0]    FRAC_HALF  = {1'b1, {(FRAC_W - 1) {1'b0}}};
 
-  // Low SEG_SHIFT bits of a value, left-aligned in FRAC_W bits
+  // Low SEG_SHIFT bits of a value, left-aligned in FRAC_W bits by a shift
+  // of FRAC_W - SEG_SHIFT
   function automatic logic [FRAC_W-1:0] frac_of(input logic [INTERP_W-1:0]    value,
-                                                input logic [RLC_SHIFT_W-1:0] shift);
-    return FRAC_W'(value << (FRAC_W - 32'(shift)));
+                                                input logic [RLC_SHIFT_W-1:0] align);
+    return FRAC_W'(value << align);
   endfunction
 
   typedef struct packed {
@@ -82,15 +83,20 @@ module fw_rlc_learn_replay
   logic                     node_empty;
   logic                     node_full;
   logic [NODE_LVL_W-1:0]    node_level;
-  // The logic needs no queue levels, and only the node level is checked
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [WORD_LVL_W-1:0]    word_level;
+  // The shift queue level is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [SHIFT_LVL_W-1:0]   shift_level;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                     node_pop;
 
   logic [STAMP_W-1:0]       due_age_r;
+  logic [STAMP_W-1:0]       due_stamp_r;
+  logic                     no_wait_r;
+  logic                     word_due_r;
+  word_t                    due_word_r;
   logic                     word_due;
+  logic                     next_is_new;
   logic                     start_now;
   logic                     cont_now;
   logic                     span_ends;
@@ -109,6 +115,10 @@ module fw_rlc_learn_replay
   logic [RLC_NODE_W-1:0]    ahead_r;
   logic                     second_r;
   logic                     first_r;
+  logic                     phase_a_r;
+  logic                     phase_b_r;
+  logic [RLC_NODE_W-1:0]    base_r;
+  logic [RLC_NODE_W-1:0]    step_hi_r;
   logic [RLC_NODE_W-1:0]    cand_corr_r;
   logic [FRAC_W-1:0]        cand_frac_r;
   logic                     carry_r;
@@ -116,8 +126,9 @@ module fw_rlc_learn_replay
   logic [FRAC_W-1:0]        slope_lo_r;
   logic [RLC_NODE_W-1:0]    first_hi_r;
   logic [FRAC_W-1:0]        first_lo_r;
+  logic [RLC_SHIFT_W-1:0]   align_r;
+  logic [FRAC_W-1:0]        second_lo_r;
   logic [RLC_NODE_W-1:0]    second_hi_r;
-  logic [INTERP_W-1:0]      base_r;
   logic                     borrow_r;
   logic                     ahead_new_r;
   logic                     delta_new_r;
@@ -146,6 +157,7 @@ module fw_rlc_learn_replay
   logic [SEG_W-1:0]         step_pos;
   logic [SEG_IDX_W-1:0]     step_seg;
   logic                     ahead_pop;
+  logic [RLC_SHIFT_W-1:0]   start_align;
   logic [FRAC_W-1:0]        second_lo;
   logic [FRAC_W-1:0]        first_diff;
   logic [FRAC_W:0]          frac_sum;
@@ -216,15 +228,38 @@ module fw_rlc_learn_replay
   // arrived two cycles earlier. MEAS_LAT only changes with nothing in flight.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      due_age_r <= STAMP_W'(1);
+      due_age_r   <= STAMP_W'(1);
+      due_stamp_r <= '0;
+      no_wait_r   <= 1'b1;
     end else begin
-      due_age_r <= i_meas_lat + STAMP_W'(1);
+      due_age_r   <= i_meas_lat + STAMP_W'(1);
+      due_stamp_r <= i_now - i_meas_lat;
+      no_wait_r   <= (i_meas_lat == '0);
     end
   end
 
-  assign word_due  = !word_empty && ((i_now - word_head.stamp) == due_age_r);
-  assign start_now = word_due && word_head.start;
-  assign cont_now  = word_due && !word_head.start;
+  // The word due in the next cycle is found one cycle ahead and registered
+  // with its flags, so the replay decisions start from flops. due_stamp_r is
+  // the stamp due now, so the one due next is due_stamp_r + 1. A word popped
+  // now is followed by one at least four cycles younger, and with MEAS_LAT 0
+  // a word is due in the cycle after its push, as the next head.
+  assign next_is_new = word_empty || (word_due_r && (word_level == WORD_LVL_W'(1)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_due_r <= 1'b0;
+      due_word_r <= '0;
+    end else begin
+      word_due_r <= (!word_empty && !word_due_r &&
+                     (word_head.stamp == due_stamp_r + STAMP_W'(1))) ||
+                    (next_is_new && i_word && no_wait_r);
+      due_word_r <= next_is_new ? word_in : word_head;
+    end
+  end
+
+  assign word_due  = word_due_r;
+  assign start_now = word_due && due_word_r.start;
+  assign cont_now  = word_due && !due_word_r.start;
   assign span_ends = span_r && !cont_now && ((age_r == LAST_AGE) || start_now);
 
   // ==========================================================================
@@ -282,7 +317,7 @@ module fw_rlc_learn_replay
 
     if (start_now) begin
       span_nxt   = 1'b1;
-      sat_nxt    = word_head.sat;
+      sat_nxt    = due_word_r.sat;
       win_nxt    = 1'b1;
       age_nxt    = '0;
       shift_nxt  = shift_head;
@@ -295,7 +330,7 @@ module fw_rlc_learn_replay
       second_nxt = 1'b1;
       first_nxt  = 1'b1;
     end else if (cont_now) begin
-      sat_nxt   = word_head.sat;
+      sat_nxt   = due_word_r.sat;
       age_nxt   = '0;
       pos_nxt   = step_pos;
       seg_nxt   = step_seg;
@@ -346,64 +381,77 @@ module fw_rlc_learn_replay
   // ==========================================================================
 
   // The same split of the slope as in the playback, one word ahead. The
-  // candidate for the next word is ready when that word is due.
-  assign ahead_pop  = cont_now && (step_pos == SEG_W'(1)) && (step_seg <= LAST_AHEAD);
-  assign second_lo  = frac_of(INTERP_W'($signed(next_r)), shift_r);
-  assign first_diff = second_lo - first_lo_r;
-  assign frac_sum   = {1'b0, frac_r} + {1'b0, slope_lo_r};
-
-  always_comb begin
-    corr_sum = INTERP_W'($signed(corr_r)) + INTERP_W'($signed(slope_hi_r)) + INTERP_W'(carry_r);
-    if (first_r) begin
-      corr_sum = base_r + INTERP_W'($signed(second_hi_r)) + INTERP_W'(carry_r) -
-                 INTERP_W'(borrow_r);
-    end
-  end
+  // candidate for the next word is ready when that word is due, and every
+  // register has at most one adder in front of it.
+  assign ahead_pop   = cont_now && (step_pos == SEG_W'(1)) && (step_seg <= LAST_AHEAD);
+  assign start_align = RLC_SHIFT_W'(FRAC_W) - shift_head;
+  assign second_lo   = frac_of(INTERP_W'($signed(node_head)), align_r);
+  assign first_diff  = second_lo_r - first_lo_r;
+  assign frac_sum    = {1'b0, frac_r} + {1'b0, slope_lo_r};
+  assign corr_sum    = INTERP_W'($signed(cand_corr_r)) + INTERP_W'($signed(step_hi_r)) +
+                       INTERP_W'(carry_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cand_corr_r <= '0;
-      cand_frac_r <= '0;
-      carry_r     <= 1'b0;
-      slope_hi_r  <= '0;
-      slope_lo_r  <= '0;
-      first_hi_r  <= '0;
-      first_lo_r  <= '0;
-      second_hi_r <= '0;
-      base_r      <= '0;
-      borrow_r    <= 1'b0;
-      ahead_new_r <= 1'b0;
-      delta_new_r <= 1'b0;
-      delta_r     <= '0;
-      ahead_hi_r  <= '0;
-      ahead_lo_r  <= '0;
+      cand_corr_r  <= '0;
+      cand_frac_r  <= '0;
+      carry_r      <= 1'b0;
+      slope_hi_r   <= '0;
+      slope_lo_r   <= '0;
+      first_hi_r   <= '0;
+      first_lo_r   <= '0;
+      align_r      <= RLC_SHIFT_W'(FRAC_W - RLC_SHIFT_RESET);
+      second_lo_r  <= '0;
+      second_hi_r  <= '0;
+      borrow_r     <= 1'b0;
+      base_r       <= '0;
+      step_hi_r    <= '0;
+      phase_a_r    <= 1'b0;
+      phase_b_r    <= 1'b0;
+      ahead_new_r  <= 1'b0;
+      delta_new_r  <= 1'b0;
+      delta_r      <= '0;
+      ahead_hi_r   <= '0;
+      ahead_lo_r   <= '0;
     end else begin
-      // Node 0 split, while node 1 is popped
+      // Node 0 split as it is popped, and the low parts of node 1 against it
+      if (start_now) begin
+        align_r    <= start_align;
+        first_hi_r <= RLC_NODE_W'($signed(node_head) >>> shift_head);
+        first_lo_r <= frac_of(INTERP_W'($signed(node_head)), start_align);
+      end
       if (second_r) begin
-        first_hi_r <= RLC_NODE_W'($signed(cur_r) >>> shift_r);
-        first_lo_r <= frac_of(INTERP_W'($signed(cur_r)), shift_r);
+        second_lo_r <= second_lo;
+        second_hi_r <= RLC_NODE_W'($signed(node_head) >>> shift_r);
+        borrow_r    <= (second_lo < first_lo_r);
+        base_r      <= cur_r - first_hi_r;
       end
 
-      // Step low part
-      if (span_r && (age_r == AGE_W'(1))) begin
+      // Step phases, the second and third cycle of a word
+      phase_a_r <= span_nxt && (age_nxt == AGE_W'(1));
+      phase_b_r <= span_nxt && (age_nxt == AGE_W'(2));
+
+      // Step low part, with the adder's operands loaded
+      if (phase_a_r) begin
         if (first_r) begin
           slope_lo_r  <= first_diff;
           cand_frac_r <= first_diff ^ FRAC_HALF;
           carry_r     <= first_diff[FRAC_W-1];
-          borrow_r    <= (second_lo < first_lo_r);
-          second_hi_r <= RLC_NODE_W'($signed(next_r) >>> shift_r);
-          base_r      <= INTERP_W'($signed(cur_r)) - INTERP_W'($signed(first_hi_r));
+          cand_corr_r <= base_r;
+          step_hi_r   <= second_hi_r - RLC_NODE_W'(borrow_r);
         end else begin
           cand_frac_r <= frac_sum[FRAC_W-1:0];
           carry_r     <= frac_sum[FRAC_W];
+          cand_corr_r <= corr_r;
+          step_hi_r   <= slope_hi_r;
         end
       end
 
       // Step high part
-      if (span_r && (age_r == AGE_W'(2))) begin
+      if (phase_b_r) begin
         cand_corr_r <= corr_sum[RLC_NODE_W-1:0];
         if (first_r) begin
-          slope_hi_r <= second_hi_r - first_hi_r - RLC_NODE_W'(borrow_r);
+          slope_hi_r <= step_hi_r - first_hi_r;
         end
       end
 
@@ -426,7 +474,7 @@ module fw_rlc_learn_replay
       end
       if (delta_new_r) begin
         ahead_hi_r <= RLC_NODE_W'($signed(delta_r) >>> shift_r);
-        ahead_lo_r <= frac_of(delta_r, shift_r);
+        ahead_lo_r <= frac_of(delta_r, align_r);
       end
     end
   end
@@ -509,7 +557,7 @@ module fw_rlc_learn_replay
   else $error("fw_rlc_learn_replay: ramp start without its segment shift");
 
   a_corr_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    span_r && (age_r == AGE_W'(2)) |->
+    phase_b_r |->
       ($signed(corr_sum) == $signed(INTERP_W'($signed(corr_sum[RLC_NODE_W-1:0])))))
   else $error("fw_rlc_learn_replay: correction left the node range");
 
@@ -520,6 +568,10 @@ module fw_rlc_learn_replay
   a_single_pop : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     second_r |-> !start_now && !ahead_pop)
   else $error("fw_rlc_learn_replay: two node pops in one cycle");
+
+  a_word_head : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    word_due |-> !word_empty && (word_head == due_word_r) && (word_head.stamp == due_stamp_r))
+  else $error("fw_rlc_learn_replay: word found ahead is not the head due now");
 
   a_word_late : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !word_empty |-> ((i_now - word_head.stamp - STAMP_W'(1)) <= (due_age_r - STAMP_W'(1))))

@@ -26,14 +26,15 @@ module fw_rlc_learn_update
   // Types and constants
   // ==========================================================================
 
-  localparam int LOW_W   = RLC_SUM_W / 2;
-  localparam int HIGH_W  = RLC_SUM_W - LOW_W;
-  localparam int EXT_W   = HIGH_W - (RLC_SAMPLE_W - LOW_W);
+  localparam int LOW_W      = RLC_SUM_W / 2;
+  localparam int HIGH_W     = RLC_SUM_W - LOW_W;
+  localparam int EXT_W      = HIGH_W - (RLC_SAMPLE_W - LOW_W);
 
   // A shifted sum beyond +-2^25 clamps whatever the node, so it is
   // saturated there and the difference needs only 27 bits
-  localparam int SHIFT_W = RLC_NODE_W + 2;
-  localparam int DIFF_W  = RLC_NODE_W + 3;
+  localparam int SHIFT_W    = RLC_NODE_W + 2;
+  localparam int DIFF_W     = RLC_NODE_W + 3;
+  localparam int DIFF_LOW_W = DIFF_W / 2;
 
   // A close is seen three cycles after its window closes, and the node is
   // written seven cycles after
@@ -76,15 +77,22 @@ module fw_rlc_learn_update
   logic                          u2_close_r;
   logic [DIFF_W-1:0]             u2_invert_r;
   logic                          u2_round_r;
-  logic [RLC_SUM_W-1:0]          u2_mag_r;
+  logic [RLC_COUNT_W-1:0]        u2_mag_r;
   logic                          u2_neg_r;
+  logic                          u2_big_r;
   logic                          u2_has_r;
   logic [RLC_NODE_W-1:0]         u2_node_r;
   logic [RLC_NODE_IDX_W-1:0]     u2_index_r;
   logic [RLC_PROFILE_W-1:0]      u2_profile_r;
   logic                          u2_last_r;
 
-  logic [RLC_SUM_W-1:0]          magnitude;
+  logic                          sum_big;
+  logic [RLC_COUNT_W-1:0]        magnitude;
+  logic [DIFF_W-1:0]             diff_node;
+  logic [DIFF_LOW_W:0]           diff_low;
+  logic [DIFF_W-DIFF_LOW_W-1:0]  diff_up;
+  logic [DIFF_W-DIFF_LOW_W-1:0]  diff_up_carry;
+  logic [DIFF_W-1:0]             diff;
 
   logic                          u3_valid_r;
   logic                          u3_close_r;
@@ -183,6 +191,11 @@ module fw_rlc_learn_update
   assign shift_sat  = shift_fits ? shifted[SHIFT_W-1:0] :
                       (shifted[RLC_SUM_W-1] ? SHIFT_MIN : SHIFT_MAX);
 
+  // |S| saturates at 2^32 - 1, which a negative sum reaches from -2^32 down
+  assign sum_big    = u1_sum_r[RLC_SUM_W-1] ?
+                      (!(&u1_sum_r[RLC_SUM_W-1:RLC_COUNT_W]) || !(|u1_sum_r[RLC_COUNT_W-1:0])) :
+                      (|u1_sum_r[RLC_SUM_W-1:RLC_COUNT_W]);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       u2_valid_r   <= 1'b0;
@@ -191,6 +204,7 @@ module fw_rlc_learn_update
       u2_round_r   <= 1'b0;
       u2_mag_r     <= '0;
       u2_neg_r     <= 1'b0;
+      u2_big_r     <= 1'b0;
       u2_has_r     <= 1'b0;
       u2_node_r    <= '0;
       u2_index_r   <= '0;
@@ -202,8 +216,10 @@ module fw_rlc_learn_update
       if (u1_valid_r) begin
         u2_invert_r  <= ~DIFF_W'($signed(shift_sat));
         u2_round_r   <= round_bit;
-        u2_mag_r     <= u1_sum_r[RLC_SUM_W-1] ? ~u1_sum_r : u1_sum_r;
+        u2_mag_r     <= u1_sum_r[RLC_SUM_W-1] ? ~u1_sum_r[RLC_COUNT_W-1:0] :
+                                                u1_sum_r[RLC_COUNT_W-1:0];
         u2_neg_r     <= u1_sum_r[RLC_SUM_W-1];
+        u2_big_r     <= sum_big;
         u2_has_r     <= u1_has_r;
         u2_node_r    <= u1_node_r;
         u2_index_r   <= u1_index_r;
@@ -217,7 +233,18 @@ module fw_rlc_learn_update
   // Difference and magnitude
   // ==========================================================================
 
-  assign magnitude = u2_mag_r + RLC_SUM_W'(u2_neg_r);
+  assign magnitude = u2_mag_r + RLC_COUNT_W'(u2_neg_r);
+
+  // p_k - shift - round is p_k + ~shift + !round. The halves are added apart
+  // and the upper one is formed for both carries.
+  assign diff_node     = DIFF_W'($signed(u2_node_r));
+  assign diff_low      = {1'b0, diff_node[DIFF_LOW_W-1:0]} + {1'b0, u2_invert_r[DIFF_LOW_W-1:0]} +
+                         (DIFF_LOW_W + 1)'(!u2_round_r);
+  assign diff_up       = diff_node[DIFF_W-1:DIFF_LOW_W] + u2_invert_r[DIFF_W-1:DIFF_LOW_W];
+  assign diff_up_carry = diff_node[DIFF_W-1:DIFF_LOW_W] + u2_invert_r[DIFF_W-1:DIFF_LOW_W] +
+                         (DIFF_W - DIFF_LOW_W)'(1);
+  assign diff          = {(diff_low[DIFF_LOW_W] ? diff_up_carry : diff_up),
+                          diff_low[DIFF_LOW_W-1:0]};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -233,13 +260,8 @@ module fw_rlc_learn_update
       u3_valid_r <= u2_valid_r;
       u3_close_r <= u2_valid_r && u2_close_r;
       if (u2_valid_r) begin
-        // p_k - shift - round as one add with a carry in
-        u3_diff_r <= DIFF_W'($signed(u2_node_r)) + u2_invert_r + DIFF_W'(!u2_round_r);
-        if (|magnitude[RLC_SUM_W-1:RLC_COUNT_W]) begin
-          u3_mag_r <= '1;
-        end else begin
-          u3_mag_r <= magnitude[RLC_COUNT_W-1:0];
-        end
+        u3_diff_r <= diff;
+        u3_mag_r <= u2_big_r ? '1 : magnitude;
         u3_has_r     <= u2_has_r;
         u3_index_r   <= u2_index_r;
         u3_profile_r <= u2_profile_r;

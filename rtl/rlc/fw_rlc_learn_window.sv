@@ -75,14 +75,22 @@ module fw_rlc_learn_window
   logic                        mark_full;
   logic                        mark_due;
 
-  // The logic needs no queue levels
+  logic [MARK_LVL_W-1:0]       mark_level;
+  // The record queue level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [REC_LVL_W-1:0]        rec_level;
-  logic [MARK_LVL_W-1:0]       mark_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic [TS_W-1:0]             rec_age_r;
   logic [TS_W-1:0]             mark_age_r;
+  logic [TS_W-1:0]             rec_stamp_r;
+  logic [TS_W-1:0]             mark_stamp_r;
+  logic                        no_lead_r;
+  logic                        rec_due_r;
+  record_t                     due_rec_r;
+  logic                        mark_due_r;
+  mark_t                       due_mark_r;
+  logic                        mark_next_new;
 
   logic                        busy_r;
   logic                        in_win_r;
@@ -146,16 +154,42 @@ module fw_rlc_learn_window
   // LEAD + 1 cycles later. Both settings only change with nothing in flight.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rec_age_r  <= TS_W'(REC_WAIT);
-      mark_age_r <= TS_W'(MARK_WAIT);
+      rec_age_r    <= TS_W'(REC_WAIT);
+      mark_age_r   <= TS_W'(MARK_WAIT);
+      rec_stamp_r  <= '0;
+      mark_stamp_r <= '0;
+      no_lead_r    <= 1'b1;
     end else begin
-      rec_age_r  <= TS_W'(i_meas_lat) + TS_W'(i_lead) + TS_W'(REC_WAIT);
-      mark_age_r <= TS_W'(i_lead) + TS_W'(MARK_WAIT);
+      rec_age_r    <= TS_W'(i_meas_lat) + TS_W'(i_lead) + TS_W'(REC_WAIT);
+      mark_age_r   <= TS_W'(i_lead) + TS_W'(MARK_WAIT);
+      rec_stamp_r  <= i_now - TS_W'(i_meas_lat) - TS_W'(i_lead) - TS_W'(REC_WAIT - 1);
+      mark_stamp_r <= i_now - TS_W'(i_lead) - TS_W'(MARK_WAIT - 1);
+      no_lead_r    <= (i_lead == '0);
     end
   end
 
-  assign rec_due  = !rec_empty && ((i_now - rec_head.stamp) == rec_age_r);
-  assign mark_due = !mark_empty && ((i_now - mark_head.stamp) == mark_age_r);
+  // The entries due in the next cycle are found one cycle ahead and
+  // registered, as in the replay. A record waits at least two cycles, and
+  // with LEAD 0 a mark is due in the cycle after its push, as the next head.
+  assign mark_next_new = mark_empty || (mark_due_r && (mark_level == MARK_LVL_W'(1)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_due_r  <= 1'b0;
+      due_rec_r  <= '0;
+      mark_due_r <= 1'b0;
+      due_mark_r <= '0;
+    end else begin
+      rec_due_r  <= !rec_empty && !rec_due_r && (rec_head.stamp == rec_stamp_r + TS_W'(1));
+      due_rec_r  <= rec_head;
+      mark_due_r <= (!mark_empty && !mark_due_r && (mark_head.stamp == mark_stamp_r + TS_W'(1))) ||
+                    (mark_next_new && i_mark && no_lead_r);
+      due_mark_r <= mark_next_new ? mark_in : mark_head;
+    end
+  end
+
+  assign rec_due  = rec_due_r;
+  assign mark_due = mark_due_r;
 
   // A ramp's span end and the next ramp's start can meet in one cycle
   always_comb begin
@@ -164,12 +198,12 @@ module fw_rlc_learn_window
     index_nxt   = index_r;
     profile_nxt = profile_r;
     if (mark_due) begin
-      if (mark_head.open) begin
+      if (due_mark_r.open) begin
         index_nxt = index_r + RLC_NODE_IDX_W'(1);
       end else begin
         in_win_nxt = 1'b0;
       end
-      if (mark_head.ends) begin
+      if (due_mark_r.ends) begin
         busy_nxt = 1'b0;
       end
     end
@@ -177,7 +211,7 @@ module fw_rlc_learn_window
       busy_nxt    = 1'b1;
       in_win_nxt  = 1'b1;
       index_nxt   = '0;
-      profile_nxt = rec_head.profile;
+      profile_nxt = due_rec_r.profile;
     end
   end
 
@@ -197,10 +231,10 @@ module fw_rlc_learn_window
       in_win_r      <= in_win_nxt;
       index_r       <= index_nxt;
       profile_r     <= profile_nxt;
-      close_r       <= mark_due && mark_head.close;
-      close_node_r  <= mark_head.node;
+      close_r       <= mark_due && due_mark_r.close;
+      close_node_r  <= due_mark_r.node;
       close_index_r <= index_r;
-      end_r         <= mark_due && mark_head.ends;
+      end_r         <= mark_due && due_mark_r.ends;
       mark_profile_r <= profile_r;
     end
   end
@@ -228,12 +262,17 @@ module fw_rlc_learn_window
   else $error("fw_rlc_learn_window: mark queue overflow");
 
   a_mark_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mark_due |-> busy_r && (in_win_r || !mark_head.close))
+    mark_due |-> busy_r && (in_win_r || !due_mark_r.close))
   else $error("fw_rlc_learn_window: window mark outside a learned ramp");
 
   a_start_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rec_due |-> !busy_r || (mark_due && mark_head.ends))
+    rec_due |-> !busy_r || (mark_due && due_mark_r.ends))
   else $error("fw_rlc_learn_window: ramp start while a ramp is open");
+
+  a_due_heads : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!rec_due || (!rec_empty && (rec_head == due_rec_r) && (rec_head.stamp == rec_stamp_r))) &&
+    (!mark_due || (!mark_empty && (mark_head == due_mark_r) && (mark_head.stamp == mark_stamp_r))))
+  else $error("fw_rlc_learn_window: entry found ahead is not the head due now");
 
   a_mark_late : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !mark_empty |-> ((i_now - mark_head.stamp) <= mark_age_r))
@@ -248,7 +287,7 @@ module fw_rlc_learn_window
   else $error("fw_rlc_learn_window: learned ramp of a profile the build lacks");
 
   a_window_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mark_due && mark_head.open |-> (index_r != RLC_NODE_IDX_W'(RLC_NODES - 1)))
+    mark_due && due_mark_r.open |-> (index_r != RLC_NODE_IDX_W'(RLC_NODES - 1)))
   else $error("fw_rlc_learn_window: more than 64 windows in a ramp");
 
   a_open_close : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -36,6 +36,7 @@ module fw_rlc_play
   localparam int SEG_IDX_W = RLC_NODE_IDX_W + 1;
   localparam int INTERP_W  = RLC_NODE_W + 2;
   localparam int HIGH_W    = RLC_FCW_W - RLC_NODE_W;
+  localparam int HALF_W    = RLC_NODE_W / 2;
   localparam int GAP_W     = 3;
   localparam int EVENT_LAT = RLC_OUT_LAT + 1;
 
@@ -50,10 +51,50 @@ module fw_rlc_play
   localparam logic [RLC_MAX_PROFILES-1:0] BUILD_PROFILES =
       RLC_MAX_PROFILES'((64'(1) << NUM_PROFILES) - 64'(1));
 
-  // Low SEG_SHIFT bits of a value, left-aligned in FRAC_W bits
+  // Low SEG_SHIFT bits of a value, left-aligned in FRAC_W bits by a shift
+  // of FRAC_W - SEG_SHIFT
   function automatic logic [FRAC_W-1:0] frac_of(input logic [INTERP_W-1:0]    value,
-                                                input logic [RLC_SHIFT_W-1:0] shift);
-    return FRAC_W'(value << (FRAC_W - 32'(shift)));
+                                                input logic [RLC_SHIFT_W-1:0] align);
+    return FRAC_W'(value << align);
+  endfunction
+
+  typedef struct packed {
+    logic                 sat;
+    logic [RLC_FCW_W-1:0] word;
+  } corrected_t;
+
+  // FCW plus a signed correction, saturated. The upper byte and its
+  // neighbours come ready, so only the lower 24 bits are added, as two
+  // halves with the upper half formed for both carries.
+  function automatic corrected_t correct(input logic [RLC_NODE_W-1:0] low,
+                                         input logic [HIGH_W-1:0]     high,
+                                         input logic [HIGH_W-1:0]     high_up,
+                                         input logic [HIGH_W-1:0]     high_down,
+                                         input logic                  high_top,
+                                         input logic                  high_bottom,
+                                         input logic [RLC_NODE_W-1:0] corr);
+    logic [HALF_W:0]     sum_low;
+    logic [HALF_W:0]     sum_mid;
+    logic [HALF_W:0]     sum_mid_carry;
+    logic [RLC_NODE_W:0] sum;
+    logic                up;
+    logic                down;
+    corrected_t          result;
+    sum_low       = {1'b0, low[HALF_W-1:0]} + {1'b0, corr[HALF_W-1:0]};
+    sum_mid       = {1'b0, low[RLC_NODE_W-1:HALF_W]} + {1'b0, corr[RLC_NODE_W-1:HALF_W]};
+    sum_mid_carry = {1'b0, low[RLC_NODE_W-1:HALF_W]} + {1'b0, corr[RLC_NODE_W-1:HALF_W]} +
+                    (HALF_W + 1)'(1);
+    sum           = {(sum_low[HALF_W] ? sum_mid_carry : sum_mid), sum_low[HALF_W-1:0]};
+    up          = sum[RLC_NODE_W] && !corr[RLC_NODE_W-1];
+    down        = !sum[RLC_NODE_W] && corr[RLC_NODE_W-1];
+    result.sat  = (up && high_top) || (down && high_bottom);
+    result.word = {up ? high_up : (down ? high_down : high), sum[RLC_NODE_W-1:0]};
+    if (up && high_top) begin
+      result.word = '1;
+    end else if (down && high_bottom) begin
+      result.word = '0;
+    end
+    return result;
   endfunction
 
   typedef enum logic [1:0] {
@@ -91,6 +132,7 @@ module fw_rlc_play
   logic                          learned_r;
   logic [RLC_PROFILE_W-1:0]      profile_r;
   logic [RLC_SHIFT_W-1:0]        shift_r;
+  logic [RLC_SHIFT_W-1:0]        align_r;
   logic [SEG_W-1:0]              pos_r;
   logic [SEG_IDX_W-1:0]          seg_r;
   rlc_mode_e                     active_mode_r;
@@ -118,23 +160,26 @@ module fw_rlc_play
   logic [FRAC_W-1:0]             slope_lo_r;
   logic [RLC_NODE_W-1:0]         first_hi_r;
   logic [FRAC_W-1:0]             first_lo_r;
+  logic [FRAC_W-1:0]             second_lo_r;
   logic [RLC_NODE_W-1:0]         second_hi_r;
-  logic [INTERP_W-1:0]           base_r;
   logic                          borrow_r;
   logic                          ahead_new_r;
   logic                          delta_new_r;
   logic [INTERP_W-1:0]           delta_r;
   logic [RLC_NODE_W-1:0]         ahead_hi_r;
   logic [FRAC_W-1:0]             ahead_lo_r;
-  logic                          boundary;
-  logic                          first_step;
-  logic                          step;
+  logic [RLC_NODE_W-1:0]         base_r;
+  logic [RLC_NODE_W-1:0]         step_hi_r;
   logic [FRAC_W-1:0]             second_lo;
   logic [FRAC_W-1:0]             first_diff;
   logic [FRAC_W:0]               frac_sum;
   logic [INTERP_W-1:0]           corr_sum;
 
   logic                          s1_valid_r;
+  logic                          s1_boundary_r;
+  logic                          s1_first_step_r;
+  logic                          s1_step_r;
+  logic                          s1_last_seg_r;
   logic                          s1_apply_r;
   logic                          s1_first_r;
   logic                          s1_learn_r;
@@ -157,13 +202,8 @@ module fw_rlc_play
   logic                          s3_high_top_r;
   logic                          s3_high_bottom_r;
 
-  logic [RLC_NODE_W-1:0]         corr_use;
-  logic [RLC_NODE_W:0]           low_sum;
-  logic                          carry_up;
-  logic                          borrow_down;
-  logic                          over;
-  logic                          under;
-  logic [HIGH_W-1:0]             high_sel;
+  corrected_t                    table_sum;
+  corrected_t                    corr_sum_word;
   logic [RLC_FCW_W-1:0]          out_word;
   logic                          out_sat;
 
@@ -244,6 +284,7 @@ module fw_rlc_play
       learned_r     <= 1'b0;
       profile_r     <= '0;
       shift_r       <= RLC_SHIFT_W'(RLC_SHIFT_RESET);
+      align_r       <= RLC_SHIFT_W'(FRAC_W - RLC_SHIFT_RESET);
       pos_r         <= '0;
       seg_r         <= '0;
       active_mode_r <= RLC_MODE_BYPASS;
@@ -261,6 +302,7 @@ module fw_rlc_play
         learned_r <= learn_start;
         profile_r <= i_fcw_profile;
         shift_r   <= i_shadow.seg_shift[i_fcw_profile];
+        align_r   <= RLC_SHIFT_W'(FRAC_W) - i_shadow.seg_shift[i_fcw_profile];
       end
       // Of the active copy only the mode is kept, because each ramp holds
       // the segment shift it started with
@@ -318,22 +360,16 @@ module fw_rlc_play
   // Each segment's slope n_(k+1) - n_k is split once into the same two
   // parts, so a step is a 12-bit add and a carry into a 24-bit add, with
   // no shifter in its path. The slope of segment 0 depends on node 1, which
-  // arrives too late for that split, so its first step adds
-  // (n_0 - n_0 >>> SEG_SHIFT) + n_1 >>> SEG_SHIFT and the carry difference.
-  assign boundary   = s1_apply_r && !s1_first_r && (pos_r == '0);
-  assign first_step = s1_apply_r && !s1_first_r && (pos_r == SEG_W'(1)) && (seg_r == '0);
-  assign step       = s1_apply_r && !s1_first_r && (pos_r != '0) && !first_step;
-  assign second_lo  = frac_of(INTERP_W'($signed(next_r)), shift_r);
-  assign first_diff = second_lo - first_lo_r;
+  // arrives too late for that split, so its first step loads
+  // n_0 - n_0 >>> SEG_SHIFT and n_1 >>> SEG_SHIFT - borrow into the adder's
+  // operands, the borrow being that of the low parts. Every register below
+  // has at most one adder in front of it, so no operand select reaches an
+  // adder input.
+  assign second_lo  = frac_of(INTERP_W'($signed(i_rd_data)), align_r);
+  assign first_diff = second_lo_r - first_lo_r;
   assign frac_sum   = {1'b0, frac_r} + {1'b0, slope_lo_r};
-
-  always_comb begin
-    corr_sum = INTERP_W'($signed(corr_r)) + INTERP_W'($signed(slope_hi_r)) + INTERP_W'(carry_r);
-    if (s2_first_step_r) begin
-      corr_sum = base_r + INTERP_W'($signed(second_hi_r)) + INTERP_W'(carry_r) -
-                 INTERP_W'(borrow_r);
-    end
-  end
+  assign corr_sum   = INTERP_W'($signed(corr_r)) + INTERP_W'($signed(step_hi_r)) +
+                      INTERP_W'(carry_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -347,9 +383,11 @@ module fw_rlc_play
       slope_lo_r    <= '0;
       first_hi_r    <= '0;
       first_lo_r    <= '0;
+      second_lo_r   <= '0;
       second_hi_r   <= '0;
-      base_r        <= '0;
       borrow_r      <= 1'b0;
+      base_r        <= '0;
+      step_hi_r     <= '0;
       ahead_new_r   <= 1'b0;
       delta_new_r   <= 1'b0;
       delta_r       <= '0;
@@ -357,37 +395,38 @@ module fw_rlc_play
       ahead_lo_r    <= '0;
     end else begin
       // Segment start
-      if (boundary) begin
+      if (s1_boundary_r) begin
         cur_r  <= next_r;
         corr_r <= next_r;
         frac_r <= FRAC_HALF;
-        if (seg_r < LAST_NODE) begin
+        if (s1_last_seg_r) begin
+          slope_hi_r <= '0;
+          slope_lo_r <= '0;
+        end else begin
           next_r     <= ahead_r;
           slope_hi_r <= ahead_hi_r;
           slope_lo_r <= ahead_lo_r;
-        end else begin
-          slope_hi_r <= '0;
-          slope_lo_r <= '0;
         end
       end
 
-      // First step of segment 0
-      if (first_step) begin
-        slope_lo_r  <= first_diff;
-        frac_r      <= first_diff ^ FRAC_HALF;
-        carry_r     <= first_diff[FRAC_W-1];
-        borrow_r    <= (second_lo < first_lo_r);
-        second_hi_r <= RLC_NODE_W'($signed(next_r) >>> shift_r);
-        base_r      <= INTERP_W'($signed(cur_r)) - INTERP_W'($signed(first_hi_r));
+      // First step of segment 0. n_0 - n_0 >>> SEG_SHIFT has the sign of n_0
+      // and no larger a magnitude, so it fits the correction register.
+      if (s1_first_step_r) begin
+        slope_lo_r <= first_diff;
+        frac_r     <= first_diff ^ FRAC_HALF;
+        carry_r    <= first_diff[FRAC_W-1];
+        corr_r     <= base_r;
+        step_hi_r  <= second_hi_r - RLC_NODE_W'(borrow_r);
       end
       if (s2_first_step_r) begin
-        slope_hi_r <= second_hi_r - first_hi_r - RLC_NODE_W'(borrow_r);
+        slope_hi_r <= step_hi_r - first_hi_r;
       end
 
       // Steps
-      if (step) begin
-        frac_r  <= frac_sum[FRAC_W-1:0];
-        carry_r <= frac_sum[FRAC_W];
+      if (s1_step_r) begin
+        frac_r    <= frac_sum[FRAC_W-1:0];
+        carry_r   <= frac_sum[FRAC_W];
+        step_hi_r <= slope_hi_r;
       end
       if (s2_step_r || s2_first_step_r) begin
         corr_r <= corr_sum[RLC_NODE_W-1:0];
@@ -401,20 +440,23 @@ module fw_rlc_play
       end
       if (delta_new_r) begin
         ahead_hi_r <= RLC_NODE_W'($signed(delta_r) >>> shift_r);
-        ahead_lo_r <= frac_of(delta_r, shift_r);
+        ahead_lo_r <= frac_of(delta_r, align_r);
       end
 
       // Read data
       case (data_kind_r)
         RD_FIRST: begin
-          cur_r  <= i_rd_data;
-          corr_r <= i_rd_data;
-          frac_r <= FRAC_HALF;
+          cur_r      <= i_rd_data;
+          frac_r     <= FRAC_HALF;
+          first_hi_r <= RLC_NODE_W'($signed(i_rd_data) >>> shift_r);
+          first_lo_r <= frac_of(INTERP_W'($signed(i_rd_data)), align_r);
         end
         RD_SECOND: begin
-          next_r     <= i_rd_data;
-          first_hi_r <= RLC_NODE_W'($signed(cur_r) >>> shift_r);
-          first_lo_r <= frac_of(INTERP_W'($signed(cur_r)), shift_r);
+          next_r      <= i_rd_data;
+          second_lo_r <= second_lo;
+          second_hi_r <= RLC_NODE_W'($signed(i_rd_data) >>> shift_r);
+          borrow_r    <= (second_lo < first_lo_r);
+          base_r      <= cur_r - first_hi_r;
         end
         RD_AHEAD: begin
           ahead_r <= i_rd_data;
@@ -432,6 +474,10 @@ module fw_rlc_play
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r       <= 1'b0;
+      s1_boundary_r    <= 1'b0;
+      s1_first_step_r  <= 1'b0;
+      s1_step_r        <= 1'b0;
+      s1_last_seg_r    <= 1'b0;
       s1_apply_r       <= 1'b0;
       s1_first_r       <= 1'b0;
       s1_learn_r       <= 1'b0;
@@ -454,7 +500,13 @@ module fw_rlc_play
       s3_high_top_r    <= 1'b0;
       s3_high_bottom_r <= 1'b0;
     end else begin
+      // Kind of step, decided with the position of this update
       s1_valid_r       <= i_fcw_valid;
+      s1_boundary_r    <= cont_upd && applied_r && (pos_nxt == '0);
+      s1_first_step_r  <= cont_upd && applied_r && (pos_nxt == SEG_W'(1)) && (seg_nxt == '0);
+      s1_step_r        <= cont_upd && applied_r && (pos_nxt != '0) &&
+                          !((pos_nxt == SEG_W'(1)) && (seg_nxt == '0));
+      s1_last_seg_r    <= (seg_nxt >= LAST_NODE);
       s1_apply_r       <= apply_upd;
       s1_first_r       <= start_upd;
       s1_learn_r       <= learn_upd;
@@ -464,8 +516,8 @@ module fw_rlc_play
       s2_apply_r       <= s1_apply_r;
       s2_first_r       <= s1_first_r;
       s2_learn_r       <= s1_learn_r;
-      s2_step_r        <= step;
-      s2_first_step_r  <= first_step;
+      s2_step_r        <= s1_step_r;
+      s2_first_step_r  <= s1_first_step_r;
       s2_fcw_r         <= s1_fcw_r;
 
       // Upper byte and its neighbours, ahead of the add
@@ -486,37 +538,22 @@ module fw_rlc_play
   // Corrected word
   // ==========================================================================
 
-  // Node 0 comes straight from the table in the cycle of this add
-  assign corr_use    = s3_first_r ? i_rd_data : corr_r;
-  assign low_sum     = {1'b0, s3_low_r} + {1'b0, corr_use};
-  assign carry_up    = low_sum[RLC_NODE_W] && !corr_use[RLC_NODE_W-1];
-  assign borrow_down = !low_sum[RLC_NODE_W] && corr_use[RLC_NODE_W-1];
-  assign over        = carry_up && s3_high_top_r;
-  assign under       = borrow_down && s3_high_bottom_r;
-
-  always_comb begin
-    high_sel = s3_high_r;
-    if (carry_up) begin
-      high_sel = s3_high_up_r;
-    end else if (borrow_down) begin
-      high_sel = s3_high_down_r;
-    end
-  end
+  // Node 0 comes straight from the table in the cycle of this add. Both
+  // sums are formed and the choice comes last, to keep the select off the
+  // adders' inputs.
+  assign table_sum = correct(s3_low_r, s3_high_r, s3_high_up_r, s3_high_down_r, s3_high_top_r,
+                             s3_high_bottom_r, i_rd_data);
+  assign corr_sum_word = correct(s3_low_r, s3_high_r, s3_high_up_r, s3_high_down_r,
+                                 s3_high_top_r, s3_high_bottom_r, corr_r);
 
   always_comb begin
     out_word = {s3_high_r, s3_low_r};
+    out_sat  = 1'b0;
     if (s3_apply_r) begin
-      if (over) begin
-        out_word = '1;
-      end else if (under) begin
-        out_word = '0;
-      end else begin
-        out_word = {high_sel, low_sum[RLC_NODE_W-1:0]};
-      end
+      out_word = s3_first_r ? table_sum.word : corr_sum_word.word;
+      out_sat  = s3_first_r ? table_sum.sat : corr_sum_word.sat;
     end
   end
-
-  assign out_sat = s3_apply_r && (over || under);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
