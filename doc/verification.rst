@@ -5,7 +5,7 @@ Flatworm-RCS Verification Plan
 1 Environment
 =============
 
-Flatworm-RCS is verified in three SystemVerilog testbenches. Each one drives
+The sequencer is verified in three SystemVerilog testbenches. Each one drives
 the design from a C reference model over DPI-C, written from the Flatworm-RCS
 Interface Specification, and compares every output it checks against that
 model cycle by cycle. Expected values never come from the design. A run ends
@@ -284,24 +284,24 @@ csync_dup_echo.
 3.3 Results
 -----------
 
-The coverage of the current lists, 150 runs that all pass, is given in the
-following table. Every cover point is hit.
+The coverage of the current lists of the sequencer's three benches, 230 runs
+that all pass, is given in the following table. Every cover point is hit.
 
 .. table:: Line and branch coverage
 
    ======= ============ ======= ============ ========
    Unit    Lines        Share   Branches     Share
    ======= ============ ======= ============ ========
-   cfg     633/639      99.1%   717/726      98.8%
-   csync   404/404      100.0%  472/473      99.8%
+   cfg     645/651      99.1%   732/741      98.8%
+   csync   422/422      100.0%  492/493      99.8%
    lib     34/34        100.0%  48/48        100.0%
-   pwr     193/194      99.5%   232/234      99.1%
-   ramp    113/116      97.4%   136/139      97.8%
+   pwr     195/196      99.5%   234/236      99.2%
+   ramp    125/128      97.7%   149/153      97.4%
    sched   285/286      99.7%   327/329      99.4%
    tbase   85/85        100.0%  94/94        100.0%
    top     12/12        100.0%  12/12        100.0%
    txrx    95/101       94.1%   116/124      93.5%
-   total   1854/1871    99.1%   2154/2179    98.9%
+   total   1898/1915    99.1%   2204/2230    98.8%
    ======= ============ ======= ============ ========
 
 3.4 Deep-Idle Toggle Rate
@@ -312,5 +312,106 @@ of the design, memories included, over a window of 6,000 cycles of quiet deep
 idle. ``dv/bin/toggle_rate`` counts the bit toggles of the flops (names
 ending in ``_r``) in that window and fails the run at a share of 2% or more
 per cycle. The RAM macro model is left out, because its memory is not a
-flop. The measured shares are 0.061% in the large build and 0.052% in the
+flop. The measured shares are 0.060% in the large build and 0.052% in the
 small one.
+
+4 Calibration Engine
+====================
+
+4.1 Benches
+-----------
+
+The calibration engine is verified in three testbenches of its own, written
+from its specification. They are listed in the following table.
+
+.. table:: Engine testbenches
+
+   ======== =========== ================================== =============================
+   Bench    Top         Design under test                  Reference
+   ======== =========== ================================== =============================
+   rlc      tb_rlc      ``fw_rlc_top``                     ``dv/model/fw_rlc_model.c``
+   rlc_conv tb_rlc_conv ``fw_rlc_top`` with the PLL model  Convergence figures
+   rlc_int  tb_rlc_int  ``fw_rcs_top`` (large) driving     ``dv/model/fw_rlc_model.c``
+                        ``fw_rlc_top`` through its tag,    and convergence figures
+                        with the PLL model
+   ======== =========== ================================== =============================
+
+The model of the rlc bench follows every input, ``o_fcw``, ``o_irq`` and
+every APB transfer cycle by cycle. Where the specification leaves an order
+free (an APB table write meeting a playback read, a table read meeting a
+learning write), it keeps both outcomes and settles each node by the value
+the design shows. The PLL model is specified in section 10 of the engine's
+specification.
+
+4.2 Tests
+---------
+
+The tests of ``rlc.list`` are listed in the following table. Each runs in
+both builds.
+
+.. table:: Engine tests
+
+   ================== ============================================================
+   Test               Purpose
+   ================== ============================================================
+   smoke              Reset values, registers, table access, a few ramps
+   regs               Every register, reset values, access types, wait states
+   apb_errors         Every refusal of section 6.1
+   bypass, apply,     Each mode with random ramps, profiles, lengths and
+   learn              SEG_SHIFT, o_fcw checked at every update
+   b2b                Ramps back to back with an idle of one tick
+   err_rates          Samples every cycle, every 15 cycles and in bursts
+   mid_ramp           Mode and setting changes while a ramp is open
+   table_traffic      APB table reads and writes meeting playback and learning
+   fcw_sat            Output saturation at both ends, samples at saturated words
+   skipped            The in-flight limit with short ramps back to back
+   tag_error          Profile out of range and orphan continuations
+   limits             Largest MEAS_LAT and LEAD, SEG_SHIFT 4 and 12, ramps past
+                      node 63
+   clear              Post-reset clear and the CLEAR command
+   irq                Every interrupt raised, masked and cleared, counters
+   reset_mid          Reset alone in mid-traffic, an access in the first cycle
+                      after it
+   node_visibility    A learned node read at t + 7, t + 8 and t + 9
+   converged_edge     RESIDUAL equal to CONV_THRESH
+   random             Everything above at random
+   rlc_b2b_profiles   Review finding CR-1
+   rlc_meas_vs_lead   Review finding CR-3, window sums equal the sums of c at the
+                      measurement instants
+   rlc_busy_refusal   Review finding CR-4
+   rlc_stale_updates  Review finding CR-5, table against the model after every
+                      ramp and convergence on a static plant
+   ================== ============================================================
+
+The tests of ``rlc_conv.list`` and ``rlc_int.list`` are listed in the
+following table. Each prints its figures as METRIC lines.
+
+.. table:: Convergence and integration tests
+
+   ============== ============================================================
+   Test           Purpose
+   ============== ============================================================
+   rlc_conv_pll   The PLL model alone: bandwidth, peaking and delay
+   rlc_conv_300k  Two profiles interleaved chirp by chirp, 300 kHz loop, LEAD
+                  180, at least 20 dB within 64 learning ramps of each
+   rlc_conv_1m    As above, 1 MHz loop
+   rlc_conv_2m    As above, 2 MHz loop
+   rlc_conv_noise Measurement noise on, 1,000 learning ramps stay converged
+                  and no node saturates
+   rlc_int_conv   A large sequencer drives the engine, 20 dB as above, o_fcw
+                  against the model
+   rlc_int_b2b    As above with an idle of one tick between ramps of different
+                  profiles
+   ============== ============================================================
+
+4.3 Coverage and Mutants
+------------------------
+
+``make coverage`` measures the engine on its own RTL (``rtl/rlc``) over its
+three benches, with the cover points of ``dv/rlc/fw_rlc_cover.sv`` and the
+exclusions of ``lint/rlc_coverage_waivers``, each with its reason. The
+current figures are 100% of 924 lines and 100% of 1,049 branches after five
+exclusions, and all 29 cover points hit (``make coverage``).
+
+The engine's 30 mutants are in ``dv/mutants/rlc_mutants.tsv``, drawn by the
+same script as the sequencer's and run by ``make mutants``.
