@@ -414,4 +414,8 @@ current figures are 100% of 924 lines and 100% of 1,049 branches after five
 exclusions, and all 29 cover points hit (``make coverage``).
 
 The engine's 30 mutants are in ``dv/mutants/rlc_mutants.tsv``, drawn by the
-same script as the sequencer's and run by ``make mutants``.
+same script as the sequencer's and run by ``make mutants``. 23 are killed.
+Five change a reset value or the width of a cast and cannot be seen at the
+ports; each was proved equivalent once with eqy by ``dv/mutants/equiv/prove``
+(not rerun by ``make mutants``). Two more reset-value mutants (6 and 10) are
+waived, because their proofs at the engine's top did not finish.
