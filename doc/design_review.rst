@@ -98,7 +98,7 @@ fix now in the engine's specification and the test that covers it.
    ID    Failing case                                          Severity Fix                                            Covered by
    ===== ===================================================== ======== ============================================== ===============================
    CR-1  Profile 1 with an idle of one tick starts at the      High     The sequencer marks every ramp start with      rlc rlc_b2b_profiles,
-         word where profile 0 ended. A start found from a               ``o_fcw_start``, and the engine opens a ramp   rlc_int rlc_int_conv
+         word where profile 0 ended. A start found from a               ``o_fcw_start``, and the engine opens a ramp   rlc_int rlc_int_b2b 
          gap sees both ramps as one profile-0 ramp, corrects            on the marker
          the second with profile 0's nodes and learns into
          them

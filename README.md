@@ -34,7 +34,7 @@ plan is in `doc/verification.rst`.
      | commit, irq      |<--- status        +---------------+----------------+
      +--+-----------+---+                                   | notice (lead)
         | table     ^                                       v
-     +--v-----------+---+   descriptors    +-----------+  o_fcw, o_fcw_valid
+     +--v-----------+---+   descriptors    +-----------+  o_fcw, o_fcw_valid, tag
      | fw_sched         |----------------->| fw_ramp   |------------------------->
      | frames, bursts,  |        |         +-----------+
      | resolver,        |        +-------->| fw_txrx   |--> o_tx_en, o_tx_phase,
