@@ -223,5 +223,5 @@ Each routes in a few minutes.
 | The engine's node 0 settles near 39,000 FCW units in the convergence tests, past the 16-bit range of `i_err` | The error saturates at ramp starts, before the span the figure measures. The tests scale their sweep rates with the loop bandwidth to stay inside the range. |
 | The engine's learning is stable only for LEAD a little above the PLL's pure delay (about 55 cycles in the model); LEAD 110 diverges with the 2 MHz loop | A property of the learning rule with the PLL model, documented in the engine's specification, section 10. The tests use settings inside the stable range. |
 | The equivalence check of the engine's routed netlists gives no answer (exit 2) in both builds, so `make pnr` fails that step for them | Two attempts: the job as used for the sequencer, and the same job with the reset named. Each used the whole 1,200 s budget and left about 4,000 registers of the reference unrelated, most of them registers without a reset. The engine's gate-level smoke and reset-from-X runs pass on the routed netlists. |
-| Five of the engine's mutants are excused as equivalent on proofs run once with eqy (`dv/mutants/equiv/prove`), which `make mutants` does not rerun | The proofs run from reset with SymbiYosys's PDR engine and take minutes each. Whether eqcheck can prove such RTL-to-RTL cases was not tried. Two further mutants, 6 and 10, are waived: both change a reset value that is loaded before it is read, but their proofs at the engine's top did not finish. |
+| Five of the engine's mutants are excused as equivalent on proofs run once with eqy (`dv/mutants/equiv/prove`), which `make mutants` does not rerun | The proofs run from reset with SymbiYosys's PDR engine and take minutes each. Whether the team's equivalence checker can prove such RTL-to-RTL cases was not tried. Two further mutants, 6 and 10, are waived: both change a reset value that is loaded before it is read, but their proofs at the engine's top did not finish. |
 | An engine table access always takes at least 4 wait states | Within the specification's 2 to 16, because the request is registered before the RAM. |
