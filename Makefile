@@ -9,8 +9,12 @@ TOP          := fw_rcs_top
 RTL_F        := rtl/rcs.f
 RLC_TOP      := fw_rlc_top
 RLC_F        := rtl/rlc.f
+RIM_TOP      := fw_rim_top
+RIM_F        := rtl/rim.f
 RAM_MACRO    := fakeram7_256x32
 RAM_MODEL    := dv/models/$(RAM_MACRO).sv
+RIM_MACRO    := fakeregfile_128x64
+RIM_MODEL    := dv/models/$(RIM_MACRO).sv
 SDC          := syn/constraints.sdc
 SYNTH_DIR    := build/synth
 JOBS         ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n - 1 : 1 )))
@@ -68,7 +72,7 @@ include tools/flow.mk
 # Testbenches
 # ============================================================================
 
-BENCHES      := top csync chain rlc rlc_conv rlc_int
+BENCHES      := top csync chain rlc rlc_conv rlc_int rim rim_scene rim_int
 
 BENCH_TOP_top      := tb_top
 BENCH_TOP_csync    := tb_csync
@@ -76,6 +80,9 @@ BENCH_TOP_chain    := tb_chain
 BENCH_TOP_rlc      := tb_rlc
 BENCH_TOP_rlc_conv := tb_rlc_conv
 BENCH_TOP_rlc_int  := tb_rlc_int
+BENCH_TOP_rim      := tb_rim
+BENCH_TOP_rim_scene := tb_rim_scene
+BENCH_TOP_rim_int  := tb_rim_int
 
 # The calibration engine benches build the engine alone, except the
 # integration bench, which adds the engine's units to the sequencer
@@ -83,10 +90,21 @@ BENCH_RTL_rlc      := $(RLC_F)
 BENCH_RTL_rlc_conv := $(RLC_F)
 BENCH_RTL_rlc_int  := $(RTL_F)
 
+# The interference block's benches build the block alone, except the
+# integration bench, which adds the sequencer
+BENCH_RTL_rim       := $(RIM_F)
+BENCH_RTL_rim_scene := $(RIM_F)
+BENCH_RTL_rim_int   := $(RTL_F) -f $(RIM_F)
+
 # Build overrides of the engine benches
 RLC_BENCHES        := rlc rlc_conv rlc_int
 RLC_PARAMS_large   :=
 RLC_PARAMS_small   := NUM_PROFILES=4
+
+# Build overrides of the interference block's benches
+RIM_BENCHES        := rim rim_scene rim_int
+RIM_PARAMS_large   :=
+RIM_PARAMS_small   := NUM_RX=2
 
 BENCH_C_top     := dv/model/fw_model.c dv/model/fw_model_pwr.c dv/model/fw_model_ts.c
 BENCH_C_csync   := dv/model/fw_chain_model.c
@@ -103,7 +121,9 @@ BENCH_F_rlc_int  := -f dv/rlc_formal_binds.f
 bench_sources = -f $(or $(BENCH_RTL_$(1)),$(RTL_F)) -f dv/$(1).f $(BENCH_F_$(1)) $(BENCH_C_$(1))
 
 bench_builds  = $(foreach b,$(filter $(RLC_BENCHES),$(BENCHES)),$(foreach n,$(BUILDS), \
-                  --bench-build $(b) $(n) '$(RLC_PARAMS_$(n))'))
+                  --bench-build $(b) $(n) '$(RLC_PARAMS_$(n))')) \
+                $(foreach b,$(filter $(RIM_BENCHES),$(BENCHES)),$(foreach n,$(BUILDS), \
+                  --bench-build $(b) $(n) '$(RIM_PARAMS_$(n))'))
 
 REGRESS_ARGS  = $(foreach b,$(BENCHES),--bench $(b) $(BENCH_TOP_$(b)) \
                   dv/tests/$(b).list '$(call bench_sources,$(b))') \
@@ -194,11 +214,12 @@ check-tools:
 	done; \
 	exit $$status
 
-# Each build counts as one check: $(1) top, $(2) file list, $(3) parameters
+# Each build counts as one check: $(1) top, $(2) file list, $(3) parameters,
+# $(4) RAM model
 lint_cmd = verilator --lint-only -Wall --top-module $(1) lint/waivers.vlt \
-             -f $(2) $(RAM_MODEL) $(addprefix -G,$(3)); \
+             -f $(2) $(or $(4),$(RAM_MODEL)) $(addprefix -G,$(3)); \
            status=$$?; \
-           slang -q --top $(1) -f lint/slang.f -f $(2) $(RAM_MODEL) \
+           slang -q --top $(1) -f lint/slang.f -f $(2) $(or $(4),$(RAM_MODEL)) \
              $(foreach p,$(3),-G $(p)) && [ $$status -eq 0 ]
 
 # Each proof runs in its own folder, ABC needs a writable TMPDIR
@@ -265,6 +286,7 @@ lint:
 	@mkdir -p build/lint; passed=0; failed=0; \
 	$(foreach b,$(BUILDS),$(call check,lint,$(b),$(call lint_cmd,$(TOP),$(RTL_F),$(PARAMS_$(b))))) \
 	$(foreach b,$(BUILDS),$(call check,lint,rlc_$(b),$(call lint_cmd,$(RLC_TOP),$(RLC_F),$(RLC_PARAMS_$(b))))) \
+	$(foreach b,$(BUILDS),$(call check,lint,rim_$(b),$(call lint_cmd,$(RIM_TOP),$(RIM_F),$(RIM_PARAMS_$(b)),$(RIM_MODEL)))) \
 	$(summary)
 
 # make test BENCHES=csync TEST_OUT=build/mine ONLY="csync large csync_wrap 1"
@@ -301,6 +323,7 @@ elab:
 	@mkdir -p build/elab; passed=0; failed=0; \
 	$(foreach b,$(BUILDS),$(call check,elab,$(b),$(call elab_cmd,$(b),$(TOP),$(RTL_F),$(PARAMS_$(b))))) \
 	$(foreach b,$(BUILDS),$(call check,elab,rlc_$(b),$(call elab_cmd,rlc_$(b),$(RLC_TOP),$(RLC_F),$(RLC_PARAMS_$(b))))) \
+	$(foreach b,$(BUILDS),$(call check,elab,rim_$(b),$(call elab_cmd,rim_$(b),$(RIM_TOP),$(RIM_F),$(RIM_PARAMS_$(b))))) \
 	$(summary)
 
 # The sequencer's and the engine's tables, each with its own enabled units
