@@ -37,27 +37,37 @@ PARAMS_small := NUM_TX=2 MAX_DEV=2 NUM_PROFILES=4 TABLE_DEPTH=64 TS_DEPTH=8
 
 # Each build is laid out whole, from the same settings. The engine's builds
 # take its own top, file list and constraints.
-PNR_BUILDS     ?= $(BUILDS) rlc_large rlc_small
+PNR_BUILDS     ?= $(BUILDS) rlc_large rlc_small rim_large rim_small
 PNR_BUILD      ?= small
 PARAMS_rlc_large :=
 PARAMS_rlc_small := NUM_PROFILES=4
+PARAMS_rim_large :=
+PARAMS_rim_small := NUM_RX=2
 RLC_BLOCK      := TOP=fw_rlc_top RTL_F=$(RLC_F) SDC=syn/rlc_constraints.sdc \
                   SYNTH_DIR=build/synth_rlc GATE_BLOCK=rlc
+RIM_BLOCK      := TOP=fw_rim_top RTL_F=$(RIM_F) SDC=syn/rim_constraints.sdc \
+                  SYNTH_DIR=build/synth_rim GATE_BLOCK=rim RAM_MACRO=$(RIM_MACRO)
 
 # Gate-level shells and benches of each block
 GATE_BLOCK          ?= rcs
 GATE_PKG_rcs        := rtl/fw_pkg.sv
 GATE_PKG_rlc        := rtl/rlc/fw_rlc_pkg.sv
+GATE_PKG_rim        := rtl/rim/fw_rim_pkg.sv
 GATE_SHELL_rcs      := dv/gate/fw_rcs_top_gates.sv
 GATE_SHELL_rlc      := dv/gate/fw_rlc_top_gates.sv
+GATE_SHELL_rim      := dv/gate/fw_rim_top_gates.sv
 GATE_BENCH_rcs       = -f dv/top.f $(BENCH_C_top)
 GATE_BENCH_rlc       = -f dv/rlc.f $(BENCH_C_rlc)
+GATE_BENCH_rim       = -f dv/rim.f $(BENCH_C_rim)
 GATE_TB_rcs         := tb_top
 GATE_TB_rlc         := tb_rlc
+GATE_TB_rim         := tb_rim
 GATE_TEST_rcs       := smoke
 GATE_TEST_rlc       := smoke
+GATE_TEST_rim       := smoke
 GATE_RESET_TB_rcs   := tb_gate
 GATE_RESET_TB_rlc   := tb_rlc_gate
+GATE_RESET_TB_rim   := tb_rim_gate
 GATE_PKG             = $(GATE_PKG_$(GATE_BLOCK))
 GATE_SHELL           = $(GATE_SHELL_$(GATE_BLOCK))
 PNR_DIR         = build/pnr/$(PNR_BUILD)
@@ -369,10 +379,11 @@ formal:
 	$(foreach p,$(FORMAL_PROOFS),$(call check,formal,$(p),$(call formal_cmd,$(p)))) \
 	$(summary)
 
-# Outside CI: the full-size sequencer, then the full-size engine
+# Outside CI: the full-size sequencer, engine and interference block
 synth:
 	@$(MAKE) --no-print-directory synth-block && \
-	  $(MAKE) --no-print-directory synth-block $(RLC_BLOCK)
+	  $(MAKE) --no-print-directory synth-block $(RLC_BLOCK) && \
+	  $(MAKE) --no-print-directory synth-block $(RIM_BLOCK)
 
 synth-block:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow folder"; exit 1; }
@@ -387,7 +398,7 @@ synth-block:
 pnr:
 	@status=0; \
 	for build in $(PNR_BUILDS); do \
-	  case $$build in rlc_*) block="$(RLC_BLOCK)" ;; *) block="" ;; esac; \
+	  case $$build in rlc_*) block="$(RLC_BLOCK)" ;; rim_*) block="$(RIM_BLOCK)" ;; *) block="" ;; esac; \
 	  $(MAKE) --no-print-directory pnr-build PNR_BUILD=$$build $$block || status=1; \
 	done; \
 	exit $$status

@@ -1,5 +1,5 @@
 # ============================================================================
-# config.mk : layout settings of both blocks on ASAP7
+# config.mk : layout settings of every block on ASAP7
 # ============================================================================
 
 FW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
@@ -9,7 +9,7 @@ FW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # ============================================================================
 
 export PLATFORM         = asap7
-# The sequencer by default, the engine with its top, file list and SDC
+# The sequencer by default, the other blocks with their top, file list and SDC
 FW_TOP                 ?= fw_rcs_top
 FW_FILE_LIST           ?= rtl/rcs.f
 FW_SDC                 ?= syn/constraints.sdc
@@ -26,8 +26,11 @@ export SDC_FILE         = $(FW_ROOT)/$(FW_SDC)
 # Macros
 # ============================================================================
 
-export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
-export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+# The sequencer and the engine use the RAM macro, the interference block the
+# register file
+FW_MACRO               ?= fakeram7_256x32
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/$(FW_MACRO).lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/$(FW_MACRO).lib
 export MACRO_PLACE_HALO = 2 2
 
 # The RAM macros have abstract views only
