@@ -25,8 +25,8 @@ SIM_VCD_PARAM   = -G $(1)
 
 # $(1) top, $(2) file list
 ELAB_CMD        = gatesyn lint --top $(1) --rules chip --no-latches \
-                  --blackbox fw_clkgate --blackbox $(RAM_MACRO) \
-                  --ours $(RAM_MODEL) -f $(2)
+                  --blackbox fw_clkgate --blackbox $(RAM_MACRO) --blackbox $(RIM_MACRO) \
+                  --ours $(RAM_MODEL) --ours $(RIM_MODEL) -f $(2)
 ELAB_PARAM      = -G $(1)
 
 # Warnings fail the check too, unless elab_waivers.txt waives them
@@ -76,7 +76,7 @@ PNR_NETLIST     = $(PNR_DIR)/synth/$(TOP).v
 
 LAYOUT_CMD      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                   DESIGN_CONFIG=$(abspath syn/config.mk) \
-                  FW_TOP=$(TOP) FW_FILE_LIST=$(RTL_F) FW_SDC=$(SDC) \
+                  FW_TOP=$(TOP) FW_FILE_LIST=$(RTL_F) FW_SDC=$(SDC) FW_MACRO=$(RAM_MACRO) \
                   WORK_HOME=$(abspath $(PNR_DIR)/layout) \
                   FLOW_VARIANT=$(PNR_BUILD) \
                   OPENROAD_EXE=$(shell command -v laypnr) \
