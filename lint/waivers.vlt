@@ -31,3 +31,11 @@ lint_off -rule UNSIGNED -file "*rtl/lib/fw_ram_sp.sv" -match "*Comparison is con
 // The package holds the limits and queue sizes of every unit of the engine,
 // and each unit reads only its own part of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/rlc/fw_rlc_pkg.sv"
+
+// ============================================================================
+// Interference mitigation block package
+// ============================================================================
+
+// The package holds the limits, stage budget and register map of every unit
+// of the block, and each unit reads only its own part of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/rim/fw_rim_pkg.sv"
