@@ -121,6 +121,7 @@ BENCH_C_csync   := dv/model/fw_chain_model.c
 BENCH_C_chain   := dv/model/fw_chain_model.c
 BENCH_C_rlc     := dv/model/fw_rlc_model.c
 BENCH_C_rlc_int := dv/model/fw_rlc_model.c
+BENCH_C_rim     := dv/model/fw_rim_model.c
 
 # The proved properties also run in the top-level and the engine's simulations
 BENCH_F_top      := -f dv/formal_binds.f
