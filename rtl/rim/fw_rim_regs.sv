@@ -87,6 +87,7 @@ module fw_rim_regs
   localparam int CNT_BURST    = 3;
   localparam int CNT_MASKED   = 4;
   localparam int CNT_TAG      = 5;
+  localparam int HIGH_W       = RIM_COUNT_W - RIM_RPT_W;
 
   // verilog_format: off
   localparam int          WORD_W         = 3;
@@ -430,32 +431,52 @@ module fw_rim_regs
   logic [RIM_RPT_W-1:0]   count_add [NUM_COUNTERS];
   logic [RIM_COUNT_W-1:0] count_r   [NUM_COUNTERS];
 
-  // Stray and early first never come from one vector, but both are added
+  // The report fields are zero without their strobe, so the two sums take
+  // them ungated to keep the strobe's fanout off the adders. A stray vector
+  // and an early first never come from one vector.
   always_comb begin
-    for (int c = 0; c < NUM_COUNTERS; c++) begin
-      count_add[c] = '0;
-    end
-    if (i_rpt_valid) begin
-      count_add[CNT_CHIRP]  = RIM_RPT_W'(1);
-      count_add[CNT_INTF]   = RIM_RPT_W'(rpt_interfered);
-      count_add[CNT_HEAVY]  = RIM_RPT_W'(i_rpt_heavy);
-      count_add[CNT_BURST]  = i_rpt_bursts;
-      count_add[CNT_MASKED] = i_rpt_masked;
-    end
-    count_add[CNT_TAG] = RIM_RPT_W'(i_tag_events.stray) + RIM_RPT_W'(i_tag_events.early_first);
+    count_add[CNT_CHIRP]  = RIM_RPT_W'(i_rpt_valid);
+    count_add[CNT_INTF]   = RIM_RPT_W'(i_rpt_valid && rpt_interfered);
+    count_add[CNT_HEAVY]  = RIM_RPT_W'(i_rpt_valid && i_rpt_heavy);
+    count_add[CNT_BURST]  = i_rpt_bursts;
+    count_add[CNT_MASKED] = i_rpt_masked;
+    count_add[CNT_TAG]    = RIM_RPT_W'(i_tag_events.stray || i_tag_events.early_first);
   end
 
   // A clear keeps the contribution of its own cycle, and the count stops at
-  // all ones. The sum is taken from the register alone and the clear selects
-  // after it, to keep the APB decode off the carry chain.
+  // all ones. Every increment is taken from the register alone, so the event
+  // and the clear only select after it. The two report sums add their value
+  // into the low half, and the high half takes its increment on the carry.
   for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_counter
     logic                   count_clear;
-    logic [RIM_COUNT_W:0]   count_sum;
     logic [RIM_COUNT_W-1:0] count_nxt;
 
     assign count_clear = reg_write && (sel_r == SEL_COUNTER) && (word_r == WORD_W'(c));
-    assign count_sum   = {1'b0, count_r[c]} + (RIM_COUNT_W + 1)'(count_add[c]);
-    assign count_nxt   = count_sum[RIM_COUNT_W] ? '1 : count_sum[RIM_COUNT_W-1:0];
+
+    if ((c == CNT_BURST) || (c == CNT_MASKED)) begin : g_sum
+      logic [RIM_RPT_W:0] low_sum;
+      logic [HIGH_W-1:0]  high_inc;
+      logic               high_full;
+
+      assign low_sum   = {1'b0, count_r[c][RIM_RPT_W-1:0]} + {1'b0, count_add[c]};
+      assign high_inc  = count_r[c][RIM_COUNT_W-1:RIM_RPT_W] + 1'b1;
+      assign high_full = &count_r[c][RIM_COUNT_W-1:RIM_RPT_W];
+
+      always_comb begin
+        if (low_sum[RIM_RPT_W] && high_full) begin
+          count_nxt = '1;
+        end else if (low_sum[RIM_RPT_W]) begin
+          count_nxt = {high_inc, low_sum[RIM_RPT_W-1:0]};
+        end else begin
+          count_nxt = {count_r[c][RIM_COUNT_W-1:RIM_RPT_W], low_sum[RIM_RPT_W-1:0]};
+        end
+      end
+    end else begin : g_event
+      logic [RIM_COUNT_W-1:0] count_inc;
+
+      assign count_inc = count_r[c] + 1'b1;
+      assign count_nxt = (count_add[c][0] && (count_r[c] != '1)) ? count_inc : count_r[c];
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin

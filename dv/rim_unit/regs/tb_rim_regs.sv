@@ -133,6 +133,23 @@ module tb_rim_regs;
     rpt_tag_error <= 1'b0;
   endtask
 
+  // Counter preset for the carry and saturation checks
+  logic [31:0] preset_value;
+
+  task automatic preset_masked(input logic [31:0] value);
+    preset_value = value;
+    force dut.count_r[4] = preset_value;
+    @(posedge clk);
+    release dut.count_r[4];
+  endtask
+
+  task automatic preset_chirps(input logic [31:0] value);
+    preset_value = value;
+    force dut.count_r[0] = preset_value;
+    @(posedge clk);
+    release dut.count_r[0];
+  endtask
+
   // ==========================================================================
   // Checks
   // ==========================================================================
@@ -270,6 +287,26 @@ module tb_rim_regs;
     join
     rd(RIM_REG_CHIRP_CNT, 1);
     rd(RIM_REG_MASKED_CNT, 105);
+
+    // Carry into the high half, then saturation
+    wr(RIM_REG_MASKED_CNT, 0);
+    @(posedge clk);
+    preset_masked(32'h0000_FFF0);
+    report(32, 1, 1'b0, 1'b0);
+    rd(RIM_REG_MASKED_CNT, 32'h0001_0010);
+    preset_masked(32'hFFFF_FFF0);
+    report(5, 1, 1'b0, 1'b0);
+    rd(RIM_REG_MASKED_CNT, 32'hFFFF_FFF5);
+    report(65535, 1, 1'b0, 1'b0);
+    rd(RIM_REG_MASKED_CNT, 32'hFFFF_FFFF);
+    report(1, 1, 1'b0, 1'b0);
+    rd(RIM_REG_MASKED_CNT, 32'hFFFF_FFFF);
+
+    preset_chirps(32'hFFFF_FFFE);
+    report(0, 0, 1'b0, 1'b0);
+    rd(RIM_REG_CHIRP_CNT, 32'hFFFF_FFFF);
+    report(0, 0, 1'b0, 1'b0);
+    rd(RIM_REG_CHIRP_CNT, 32'hFFFF_FFFF);
 
     if (errors == 0) $display("PASS tb_rim_regs");
     else $error("FAIL tb_rim_regs: %0d errors", errors);
