@@ -77,7 +77,7 @@ module fw_rim_top
   // Mask
   rim_mask_info_t                       mask_info;
   logic [NUM_RX-1:0]                    mask;
-  logic [NUM_RX-1:0][RIM_DIST_W-1:0]    dist;
+  logic [NUM_RX-1:0][RIM_DIST_W-1:0]    taper_dist;
 
   // Chirp report, also to the registers
   logic                                 rpt_valid;
@@ -189,7 +189,8 @@ module fw_rim_top
 
   fw_rim_mask #(
     .NUM_RX(NUM_RX),
-    .DEPTH (RIM_DEPTH)
+    .DEPTH (RIM_DEPTH),
+    .DELAY (RIM_DELAY)
   ) u_mask (
     .i_clk    (i_clk),
     .i_rst_n  (i_rst_n),
@@ -198,7 +199,7 @@ module fw_rim_top
     .i_flags  (flags),
     .o_info   (mask_info),
     .o_mask   (mask),
-    .o_dist   (dist)
+    .o_dist   (taper_dist)
   );
 
   // ==========================================================================
@@ -213,7 +214,7 @@ module fw_rim_top
     .i_active        (active),
     .i_info          (mask_info),
     .i_mask          (mask),
-    .i_dist          (dist),
+    .i_dist          (taper_dist),
     .i_rd_data       (rd_data),
     .o_smp_valid     (o_smp_valid),
     .o_smp_first     (o_smp_first),
@@ -244,14 +245,38 @@ module fw_rim_top
     end
   end
 
+  // Cycles since reset, for the stage latency checks
+  int unsigned since_reset;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_reset <= 0;
+    end else if (since_reset < 16) begin
+      since_reset <= since_reset + 1;
+    end
+  end
+
   // verilog_format: off
   a_apb_low_in_reset : assert property (@(posedge i_clk)
     !i_rst_n |-> !o_pready && !o_pslverr && (o_prdata == '0) && !o_irq)
   else $error("fw_rim_top: APB output or interrupt high in reset");
 
-  a_take_when_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take |-> pending)
-  else $error("fw_rim_top: settings change taken with nothing pending");
+  a_detect_latency : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (since_reset >= RIM_DET_LAT) && (det_vec.valid || $past(in_vec.valid, RIM_DET_LAT))
+      |-> (det_vec == $past(in_vec, RIM_DET_LAT)))
+  else $error("fw_rim_top: detection stream not the input stream %0d cycles later", RIM_DET_LAT);
+
+  a_mask_latency : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (since_reset >= RIM_MASK_LAT)
+      |-> (mask_info.valid == $past(launch.valid, RIM_MASK_LAT)))
+  else $error("fw_rim_top: mask result not %0d cycles after its launch", RIM_MASK_LAT);
+
+  a_out_latency : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (since_reset >= RIM_OUT_STAGES)
+      |-> (o_smp_valid == $past(mask_info.valid, RIM_OUT_STAGES))
+          && (o_smp_first == $past(mask_info.valid && mask_info.first, RIM_OUT_STAGES))
+          && (o_smp_last == $past(mask_info.valid && mask_info.last, RIM_OUT_STAGES)))
+  else $error("fw_rim_top: output not %0d cycles after the mask result", RIM_OUT_STAGES);
 
   a_report_with_last : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rpt_valid == (o_smp_valid && o_smp_last))
