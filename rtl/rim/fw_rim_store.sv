@@ -44,13 +44,17 @@ module fw_rim_store
   // Signals
   // ==========================================================================
 
+  slot_t                       ram_slot;
+  logic                        in_close;
+  slot_t                       in_end;
+  rim_vec_t                    wr_vec_r;
   slot_t                       wr_slot;
   slot_t                       wr_prev_slot;
   logic                        wr_start;
   logic                        wr_close_last;
   logic                        wr_close_err;
-  logic                        wr_close_old;
-  slot_t                       wr_end;
+  logic                        close_r;
+  slot_t                       close_end_r;
   slot_t                       wr_span_inc;
   slot_t                       wr_first_r;
   slot_t                       wr_span_r;
@@ -88,14 +92,13 @@ module fw_rim_store
   // The chirp's settings copy is taken on the write side, and small test
   // builds use only the low slot bits
   logic                        unused_bits;
-  assign unused_bits = ^{i_flag_vec.sel, i_flag_vec.idx, i_vec.idx};
+  assign unused_bits = ^{i_flag_vec.sel, i_flag_vec.idx, i_vec.idx, wr_vec_r.idx};
 
   // ==========================================================================
   // Sample RAM
   // ==========================================================================
 
-  assign wr_slot      = i_vec.idx[ADDR_W-1:0];
-  assign wr_prev_slot = wr_slot - slot_t'(1);
+  assign ram_slot = i_vec.idx[ADDR_W-1:0];
 
   fw_ram_2p #(
     .DEPTH(DEPTH),
@@ -103,7 +106,7 @@ module fw_rim_store
   ) u_ram (
     .i_clk  (i_clk),
     .i_we   (i_vec.valid),
-    .i_waddr(wr_slot),
+    .i_waddr(ram_slot),
     .i_wdata(i_data),
     .i_re   (rd_valid_r[RD_LAT-1]),
     .i_raddr(rd_slot_r[RD_LAT-1]),
@@ -126,25 +129,39 @@ module fw_rim_store
 
   // The tags reach the store three cycles ahead of the flags, so the bounds
   // of a chirp are on record before any of its vectors can become ready.
+  // The slot records are written from a registered copy of the tags, which
+  // keeps their decode apart from the close that the launch takes.
   // chirp_span_r, held at the slot of a chirp's first vector, is the offset
   // of its last vector. wr_span_r saturates, because a chirp whose span
   // does not fit has launched its first vector long before its close.
-  assign wr_start      = i_vec.valid && i_vec.first;
-  assign wr_close_last = i_vec.valid && i_vec.last && !i_vec.first;
-  assign wr_close_err  = i_vec.valid && i_vec.first && i_vec.err_close;
-  assign wr_close_old  = wr_close_last || wr_close_err;
-  assign wr_end        = wr_close_err ? wr_prev_slot : wr_slot;
+  assign in_close = i_vec.valid && ((i_vec.last && !i_vec.first) ||
+                                    (i_vec.first && i_vec.err_close));
+  assign in_end   = i_vec.err_close ? ram_slot - slot_t'(1) : ram_slot;
+
+  assign wr_slot       = wr_vec_r.idx[ADDR_W-1:0];
+  assign wr_prev_slot  = wr_slot - slot_t'(1);
+  assign wr_start      = wr_vec_r.valid && wr_vec_r.first;
+  assign wr_close_last = wr_vec_r.valid && wr_vec_r.last && !wr_vec_r.first;
+  assign wr_close_err  = wr_vec_r.valid && wr_vec_r.first && wr_vec_r.err_close;
   assign wr_span_inc   = (wr_span_r == SPAN_MAX) ? SPAN_MAX : wr_span_r + slot_t'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_first_r <= '0;
-      wr_span_r  <= '0;
-    end else if (wr_start) begin
-      wr_first_r <= wr_slot;
-      wr_span_r  <= '0;
-    end else if (i_vec.valid) begin
-      wr_span_r  <= wr_span_inc;
+      wr_vec_r    <= '0;
+      wr_first_r  <= '0;
+      wr_span_r   <= '0;
+      close_r     <= 1'b0;
+      close_end_r <= '0;
+    end else begin
+      wr_vec_r <= i_vec;
+      if (wr_start) begin
+        wr_first_r <= wr_slot;
+        wr_span_r  <= '0;
+      end else if (wr_vec_r.valid) begin
+        wr_span_r  <= wr_span_inc;
+      end
+      close_r     <= in_close;
+      close_end_r <= in_end;
     end
   end
 
@@ -167,16 +184,16 @@ module fw_rim_store
         chirp_closed_r[wr_first_r] <= 1'b1;
         chirp_span_r[wr_first_r]   <= wr_span_inc;
       end
-      if (i_vec.valid) begin
-        slot_first_r[wr_slot] <= i_vec.first;
-        slot_sel_r[wr_slot]   <= i_vec.sel;
-        slot_last_r[wr_slot]  <= i_vec.last;
+      if (wr_vec_r.valid) begin
+        slot_first_r[wr_slot] <= wr_vec_r.first;
+        slot_sel_r[wr_slot]   <= wr_vec_r.sel;
+        slot_last_r[wr_slot]  <= wr_vec_r.last;
         slot_tag_r[wr_slot]   <= 1'b0;
       end
       // A new chirp's own record wins over its predecessor's close when a
       // chirp of exactly DEPTH vectors puts both on one slot
       if (wr_start) begin
-        chirp_closed_r[wr_slot] <= i_vec.last;
+        chirp_closed_r[wr_slot] <= wr_vec_r.last;
         chirp_span_r[wr_slot]   <= '0;
       end
     end
@@ -235,16 +252,18 @@ module fw_rim_store
   // known_r and span_r describe the chirp of the last launched vector, as
   // seen from ptr_r: whether it is closed and the offset of its last vector
   // from ptr_r. A chirp that was still open when its vector left is the one
-  // open on the write side, so the next close there is its close.
+  // open on the write side, so the next close there is its close. The close
+  // is registered straight from the tags, so it reaches the launch two
+  // cycles before its flags, and the slot records one cycle before them.
   assign ptr_first = slot_first_r[ptr_r];
 
   always_comb begin
     if (ptr_first) begin
-      ptr_known = chirp_closed_r[ptr_r] || wr_close_old;
-      ptr_span  = chirp_closed_r[ptr_r] ? chirp_span_r[ptr_r] : wr_end - ptr_r;
+      ptr_known = chirp_closed_r[ptr_r] || close_r;
+      ptr_span  = chirp_closed_r[ptr_r] ? chirp_span_r[ptr_r] : close_end_r - ptr_r;
     end else begin
-      ptr_known = known_r || wr_close_old;
-      ptr_span  = known_r ? span_r : wr_end - ptr_r;
+      ptr_known = known_r || close_r;
+      ptr_span  = known_r ? span_r : close_end_r - ptr_r;
     end
   end
 
@@ -270,9 +289,9 @@ module fw_rim_store
         launch_r.sel       <= slot_sel_r[ptr_r];
         launch_r.idx       <= RIM_IDX_W'(ptr_r);
         launch_r.ahead     <= ahead;
-      end else if (!known_r && wr_close_old) begin
+      end else if (!known_r && close_r) begin
         known_r <= 1'b1;
-        span_r  <= wr_end - ptr_r;
+        span_r  <= close_end_r - ptr_r;
       end
     end
   end
@@ -347,7 +366,7 @@ module fw_rim_store
   end
 
   a_write_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_vec.valid |-> wr_slot == wr_count_r)
+    i_vec.valid |-> ram_slot == wr_count_r)
   else $error("fw_rim_store: vector written out of slot order");
 
   a_flag_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -392,7 +411,7 @@ module fw_rim_store
   else $error("fw_rim_store: tag error off the last vector");
 
   a_ram_ports : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_vec.valid && rd_valid_r[RD_LAT-1] |-> wr_slot != rd_slot_r[RD_LAT-1])
+    i_vec.valid && rd_valid_r[RD_LAT-1] |-> ram_slot != rd_slot_r[RD_LAT-1])
   else $error("fw_rim_store: RAM read and write of one slot in one cycle");
 
   a_flag_ring : assert property (@(posedge i_clk) disable iff (!i_rst_n)
