@@ -42,7 +42,7 @@ module fw_rim_detect
   // ==========================================================================
 
   rim_settings_t                    cfg1;
-  rim_settings_t                    cfg3;
+  rim_settings_t                    cfg2;
   rim_settings_t                    cfg4;
   logic                             unused_ok;
 
@@ -68,11 +68,13 @@ module fw_rim_detect
   logic                             s2_seen_r;
   logic                             s2_short_r;
   logic [SEQ_W-1:0]                 s2_seq_r;
+  logic [NUM_RX-1:0]                s2_enable_r;
+  logic                             s2_joint_r;
+  logic [NEED_W-1:0]                s2_need_r;
+  logic [RIM_LEVEL_W-1:0]           s2_thr_floor_r;
 
-  logic [NUM_RX-1:0]                enable3;
   logic [NUM_RX-1:0]                hit;
   logic [VOTE_W-1:0]                votes;
-  logic [NEED_W-1:0]                need;
   logic [NUM_RX-1:0]                det;
 
   rim_vec_t                         s3_vec_r;
@@ -140,8 +142,10 @@ module fw_rim_detect
   end
 
   // ==========================================================================
-  // Stage 2
+  // Stage 2: vote settings
   // ==========================================================================
+
+  assign cfg2 = i_active[s1_vec_r.sel];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -157,12 +161,18 @@ module fw_rim_detect
     end
   end
 
+  // The stage 3 settings are taken here to keep the settings select off
+  // the compares and the vote
+  always_ff @(posedge i_clk) begin
+    s2_enable_r    <= cfg2.ch_en[NUM_RX-1:0];
+    s2_joint_r     <= cfg2.joint;
+    s2_need_r      <= (cfg2.votes == '0) ? NEED_W'(1) : NEED_W'(cfg2.votes);
+    s2_thr_floor_r <= cfg2.thr_floor;
+  end
+
   // ==========================================================================
   // Stage 3: votes
   // ==========================================================================
-
-  assign cfg3    = i_active[s2_vec_r.sel];
-  assign enable3 = cfg3.ch_en[NUM_RX-1:0];
 
   always_comb begin
     votes = '0;
@@ -171,15 +181,13 @@ module fw_rim_detect
     end
   end
 
-  assign need = (cfg3.votes == '0) ? NEED_W'(1) : NEED_W'(cfg3.votes);
-
   always_comb begin
     det = '0;
     if (s2_seen_r) begin
-      if (!cfg3.joint) begin
+      if (!s2_joint_r) begin
         det = hit;
-      end else if (NEED_W'(votes) >= need) begin
-        det = enable3;
+      end else if (NEED_W'(votes) >= s2_need_r) begin
+        det = s2_enable_r;
       end
     end
   end
@@ -226,8 +234,8 @@ module fw_rim_detect
       .i_short      (s1_short_r),
       .i_diff2      (s1_diff2_r),
       .i_clip_level (s1_clip_level_r),
-      .i_enable     (enable3[c]),
-      .i_thr_floor  (cfg3.thr_floor),
+      .i_enable     (s2_enable_r[c]),
+      .i_thr_floor  (s2_thr_floor_r),
       .o_hit        (hit[c]),
       .i_blk_seen   (s3_seen_r),
       .i_blk_first  (s3_vec_r.first),
@@ -241,7 +249,7 @@ module fw_rim_detect
   end
 
   // Each stage reads only its own fields of the settings
-  assign unused_ok = ^{cfg1, cfg3, cfg4};
+  assign unused_ok = ^{cfg1, cfg2, cfg4};
 
   // ==========================================================================
   // Assertions
