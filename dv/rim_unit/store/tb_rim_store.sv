@@ -17,8 +17,8 @@ module tb_rim_store;
   parameter int CHIRPS = 300;
 
   localparam int LOOK     = (DELAY < RIM_LOOK) ? DELAY : RIM_LOOK;
-  localparam int MAX_VEC  = 60000;
-  localparam int MAX_CYC  = 400000;
+  localparam int MAX_VEC  = 100000;
+  localparam int MAX_CYC  = 1000000;
   localparam int FLAG_LAT = RIM_DET_LAT;
   localparam int WIDTH    = NUM_RX * RIM_SMP_W;
 
