@@ -10,7 +10,8 @@ cases through it: operations that meet on the same state, full queues,
 errors and resets in mid-operation, and a recomputation of its budgets. A
 second pass over the plan added cases R-10 to R-15. A review of the code before
 release 1.0 added cases C-1 to C-4, and the plan of the calibration engine was
-reviewed in the same way (CR-1 to CR-5, section 2). Each finding is listed in
+reviewed in the same way (CR-1 to CR-5, section 2), as was the plan of the
+interference mitigation block (IR-1 to IR-5, section 3). Each finding is listed in
 the following table with the failing case, its severity, the fix now in the
 design and the test or run that covers it. Test names are those of the
 regression lists (bench, test).
@@ -115,4 +116,44 @@ fix now in the engine's specification and the test that covers it.
          200 cycles of delay. Four ramps read node 1 before             - delta), with the played value taken from the
          the first update lands and each subtracts its delta,           node queue, so the last write stands
          which is unstable at a gain of 0.84
+   ===== ===================================================== ======== ============================================== ===============================
+
+3 Interference Mitigation Block
+===============================
+
+The plan of the receive interference mitigation block was reviewed before its
+design by working concrete cases through it and recomputing its budgets and
+targets. Each finding is listed in the following table with the fix now in
+the block's specification and the test or run that covers it.
+
+.. table:: Interference mitigation findings
+
+   ===== ===================================================== ======== ============================================== ===============================
+   ID    Failing case                                          Severity Fix                                            Covered by
+   ===== ===================================================== ======== ============================================== ===============================
+   IR-1  An idle output, then a 40-vector chirp at one vector  High     Each vector's mask and taper distance are      rim short_chirps,
+         a cycle with PRE 30 and TAPER 32. A mask walker that           formed directly from the flag history: a POST  edge_bursts
+         settles one vector a cycle lets vector 0 leave about           run counter, an OR over the next PRE flags and
+         30 cycles after the close, against an OUT_LAT of at            a priority encoder over the next 32 flags,
+         most 8                                                         stopped at the chirp boundary; OUT_LAT is 14
+   IR-2  A change during a 1,000-vector chirp, then 5-vector   High     An APPLY write commits the shadow, and the     rim apply_dense, apply_random,
+         chirps, and a second change during the first of them.          change takes effect at the first chirp start   pending; formal
+         With "wait until the previous change reached the               at least 128 accepted vectors after the        fw_rim_stream
+         output" it lands on chirp 26 at one vector a cycle and         previous one took effect; shadow and two
+         on chirp 13 at one vector in two cycles                        active copies
+   IR-3  A centred 100-vector burst at 40 dB in a 1,000-vector High     The suppressed chirp is compared with the      rim_scene rim_suppress
+         chirp. The 89 masked vectors carry 17.7% of the Hann           burst-free chirp through the same mask and
+         window's sum, so every tone loses 1.7 dB, and a                taper; the 1.5 dB tone-loss limit applies to
+         20-vector burst at 10 dB raises the unsuppressed floor         bursts covering at most 5%; suppression chirps
+         by only 0.4 dB, so the control check fails                     carry bursts of 30 dB or more
+   IR-4  Small build, DIFF_ORDER 2. A 20 dB tone sets a level  High     Burst levels and the three-times criterion are rim_scene rim_detect,
+         of about 18 sigma, so detecting a 15 dB burst needs            stated against the rms of the clean            rim_false_mask
+         THR_MULT of 22 or less, which hits on 2.9% of vectors          high-passed signal, tones included, and the
+         of a chirp without tones                                       specification gives the hit rate of the
+                                                                        default settings on Gaussian noise
+   IR-5  A 50-vector chirp whose last vector lacks the last    Medium   A chirp is closed by its last vector or by the rim tag_errors; formal
+         tag, with the next first 20 cycles later. The drain            next first; ready times and the latency bound  fw_rim_store
+         rule makes its vectors ready 12 cycles before the              count from the close, and an unclosed chirp is
+         block can know the chirp ended, and an unclosed chirp          held until the next first or a reset
+         makes a latency bound false
    ===== ===================================================== ======== ============================================== ===============================
