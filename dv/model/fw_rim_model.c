@@ -86,13 +86,16 @@ typedef struct {
   uint32_t heavy;
 } cfg_t;
 
+typedef int16_t sample_row_t[MAX_RX];
+typedef int32_t count_row_t[MAX_RX];
+
 typedef struct chirp {
   struct chirp *next;
   cfg_t     cfg;
   int       n;
   int       cap;
-  int16_t (*x)[MAX_RX];
-  int32_t (*cnt)[MAX_RX];
+  sample_row_t *x;
+  count_row_t  *cnt;
   int       closed;
   int       tag_error;
   int       next_out;
@@ -393,8 +396,8 @@ static chirp_t *chirp_new(void) {
 
   chirp->cfg = m.active;
   chirp->cap = 256;
-  chirp->x   = calloc((size_t)chirp->cap, sizeof(*chirp->x));
-  chirp->cnt = calloc((size_t)chirp->cap + 1, sizeof(*chirp->cnt));
+  chirp->x   = (sample_row_t *)calloc((size_t)chirp->cap, sizeof(sample_row_t));
+  chirp->cnt = (count_row_t *)calloc((size_t)chirp->cap + 1, sizeof(count_row_t));
   if (m.tail) m.tail->next = chirp;
   else m.head = chirp;
   m.tail = chirp;
@@ -404,8 +407,8 @@ static chirp_t *chirp_new(void) {
 static void chirp_grow(chirp_t *chirp) {
   int cap = chirp->cap * 2;
 
-  chirp->x   = realloc(chirp->x, (size_t)cap * sizeof(*chirp->x));
-  chirp->cnt = realloc(chirp->cnt, ((size_t)cap + 1) * sizeof(*chirp->cnt));
+  chirp->x   = (sample_row_t *)realloc(chirp->x, (size_t)cap * sizeof(sample_row_t));
+  chirp->cnt = (count_row_t *)realloc(chirp->cnt, ((size_t)cap + 1) * sizeof(count_row_t));
   chirp->cap = cap;
 }
 

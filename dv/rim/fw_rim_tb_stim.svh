@@ -21,10 +21,19 @@ function automatic int unsigned vector_gap();
   endcase
 endfunction
 
-function automatic int random_sigma();
+// The noise floor of each channel holds over a scene, as the level expects
+int        scene_sigma[MAX_RX] = '{100, 100, 100, 100};
+
+function automatic void new_scene();
   int exponent;
-  exponent = int'(rnd_range(0, 8));
-  return int'(rnd_range(sigma_low, sigma_high)) >> (exponent > 5 ? exponent - 5 : 0);
+  for (int c = 0; c < MAX_RX; c++) begin
+    exponent       = int'(rnd_range(0, 8));
+    scene_sigma[c] = int'(rnd_range(sigma_low, sigma_high)) >> (exponent > 5 ? exponent - 5 : 0);
+  end
+endfunction
+
+function automatic int random_sigma(input int c);
+  return scene_sigma[c] + rnd_signed(scene_sigma[c] / 8);
 endfunction
 
 function automatic void push_vector(input int unsigned gap, input bit first, input bit last,
@@ -88,9 +97,9 @@ function automatic void add_chirp(input int n, input int unsigned gap, input bur
   freq      = 0.02 + 0.4 * real'(rnd() % 1000) / 1000.0;
   leak_freq = 0.002 * real'(rnd_range(1, 5));
   for (int c = 0; c < MAX_RX; c++) begin
-    sigma[c] = random_sigma();
-    tone[c]  = rnd_chance(50) ? real'(sigma[c]) * real'(rnd_range(1, 10)) : 0.0;
-    leak[c]  = rnd_chance(50) ? real'(sigma[c]) * real'(rnd_range(1, 100)) : 0.0;
+    sigma[c] = random_sigma(c);
+    tone[c]  = rnd_chance(50) ? real'(sigma[c]) * real'(rnd_range(1, 5)) : 0.0;
+    leak[c]  = rnd_chance(50) ? real'(sigma[c]) * real'(rnd_range(1, 30)) : 0.0;
     gain[c]  = 0.3 + real'(rnd() % 100) / 100.0;
   end
   place_bursts(n, where, starts, lengths);
@@ -216,16 +225,17 @@ function automatic settings_s random_settings(input int unsigned mode, input int
   s.joint     = rnd() & 1;
   s.votes     = rnd_range(0, 7) > 4 ? rnd_range(0, 2) : rnd_range(0, 7);
   s.order     = rnd_range(1, 2);
-  s.shift     = pick(3, 10, edge_percent);
-  s.carry     = rnd() & 1;
-  case (rnd() % 4)
-    0:       s.init = 32'h3FFFF;
-    1:       s.init = rnd_range(0, 64);
-    default: s.init = rnd_range(0, 32'h3FFFF) >> rnd_range(0, 10);
+  s.shift     = rnd_chance(50) ? rnd_range(3, 5) : pick(3, 10, edge_percent);
+  s.carry     = rnd_chance(70);
+  case (rnd() % 6)
+    0:       s.init = rnd_range(0, 64);
+    1:       s.init = rnd_range(0, 32'h3FFFF) >> rnd_range(0, 10);
+    default: s.init = 32'h3FFFF;
   endcase
-  s.mult      = rnd_chance(edge_percent) ? (rnd_chance(50) ? 0 : 255) : rnd_range(8, 64);
+  if (rnd_chance(edge_percent / 2)) s.mult = rnd_chance(50) ? 0 : 255;
+  else s.mult = rnd_range(16, 48);
   s.thr_floor = rnd_chance(20) ? rnd_range(0, 32'h3FFFF) >> rnd_range(0, 17) : rnd_range(0, 64);
-  s.clip      = rnd_chance(40) ? (rnd_chance(50) ? rnd_range(1, 32768) : rnd_range(20000, 32768)) : 0;
+  s.clip      = rnd_chance(35) ? (rnd_chance(25) ? rnd_range(1, 32768) : rnd_range(16000, 32768)) : 0;
   s.pre       = pick(0, 63, edge_percent);
   s.post      = pick(0, 255, edge_percent);
   if (rnd_chance(60)) s.post = s.post > 40 ? rnd_range(0, 40) : s.post;
@@ -281,6 +291,7 @@ endfunction
 // one, so a short opener chirp is sent to carry it
 task automatic settle_settings(input settings_s s);
   note(describe(s));
+  new_scene();
   apply_settings(s);
   while (info(INFO_APPLY_DUE) != 0 || info(INFO_PENDING) != 0) begin
     if (stream_q.size() == 0) add_chirp(int'(rnd_range(1, 140)), random_chirp_gap(30), BURST_NONE);

@@ -242,11 +242,14 @@ task automatic test_short_chirps();
   s       = random_settings(MODE_SUPPRESS, 30);
   s.pre   = 63;
   s.taper = 32;
+  s.init  = 32'h3FFFF;
+  s.carry = 1;
+  s.shift = rnd_range(3, 6);
   settle_settings(s);
   for (int len = 1; len <= 40; len++) begin
     spacing = len % 3 == 0 ? SPACE_RANDOM : SPACE_DENSE;
-    add_chirp(int'(rnd_range(200, 400)), random_chirp_gap(50), random_bursts());
-    add_chirp(len, 1, random_bursts());
+    add_chirp(int'(rnd_range(200, 400)), random_chirp_gap(50), rnd_chance(50) ? BURST_NONE : random_bursts());
+    add_chirp(len, 1, rnd_chance(50) ? BURST_NONE : random_bursts());
     if (len % 4 == 0) begin
       wait_drained();
       idle_cycles(int'(rnd_range(1, 40)));
@@ -494,39 +497,74 @@ endtask
 // Interrupts and counters
 // ============================================================================
 
-// Clears and enable changes placed around the cycles in which reports and
-// tag errors land
+// The cycle in which the last vector in flight leaves, once every ready
+// cycle is known
+function automatic longint last_out_cycle();
+  longint at;
+  at = last_out;
+  foreach (flight_q[i]) begin
+    if (flight_q[i].ready < 0) return -1;
+    at = flight_q[i].ready > at + 1 ? flight_q[i].ready : at + 1;
+  end
+  return at;
+endfunction
+
+// A write posted now has its o_pready five cycles on, with no idle cycles
+// between transfers
+task automatic wr_at(input int unsigned addr, input int unsigned data, input longint w);
+  while (cyc + 5 < w) idle_cycles(1);
+  if (cyc + 5 != w) note($sformatf("write to 0x%03x misses cycle %0d", addr, w));
+  wr(addr, data);
+endtask
+
+// Clears and enable changes placed in the cycles around reports and tag
+// errors
 task automatic test_irq();
   settings_s s;
   s       = random_settings(MODE_SUPPRESS, 20);
   s.heavy = rnd_range(0, 5);
   s.mult  = rnd_range(8, 24);
+  s.clip  = rnd_range(8000, 16000);
   settle_settings(s);
   wr(REG_IRQ_EN, IRQ_ALL);
   clear_counters();
-  for (int offset = -3; offset <= 3; offset++) begin
-    longint close;
-    add_chirp(int'(rnd_range(DELAY + 1, 200)), 1, BURST_MID);
-    wait_stream();
-    close = last_close;
-    while (cyc < close + OUT_LAT - 4 + offset) idle_cycles(1);
-    case ((offset + 3) % 3)
-      0:       wr(REG_IRQ_STATUS, IRQ_ALL);
-      1:       wr(REG_CHIRP_COUNT + 4 * (rnd() % 5), 0);
-      default: wr(REG_IRQ_EN, rnd() & IRQ_ALL);
-    endcase
-    wait_drained();
-    check_regs();
+  apb_random_idle = 1'b0;
+  for (int offset = -1; offset <= 1; offset++) begin
+    for (int kind = 0; kind < 4; kind++) begin
+      longint report_at;
+      add_chirp(int'(rnd_range(DELAY + 1, 200)), 1, BURST_MID);
+      wait_stream();
+      report_at = last_out_cycle();
+      case (kind)
+        0:       wr_at(REG_IRQ_STATUS, IRQ_ALL, report_at + offset);
+        1:       wr_at(REG_CHIRP_COUNT + 4 * (rnd() % 5), 0, report_at + offset);
+        2:       wr_at(REG_IRQ_EN, rnd() & IRQ_ALL, report_at + offset);
+        default: wr_at(REG_IRQ_STATUS, 1 << IRQ_INTERFERED, report_at + offset);
+      endcase
+      wait_drained();
+      check_regs();
+    end
   end
-  for (int offset = 0; offset <= 4; offset++) begin
-    add_strays(1, 1);
-    wait_stream();
-    idle_cycles(offset);
-    if (offset % 2 == 0) wr(REG_TAG_COUNT, 0);
-    else wr(REG_IRQ_STATUS, 1 << IRQ_TAG_ERROR);
+
+  // a tag error counts two cycles after its vector
+  for (int k = 0; k < 4; k++) begin
+    int offset;
+    offset = k < 3 ? k : 1;
+    fork
+      wr(k == 3 ? REG_IRQ_STATUS : REG_TAG_COUNT, k == 3 ? 1 << IRQ_TAG_ERROR : 0);
+      begin
+        idle_cycles(offset);
+        add_strays(1, 1);
+      end
+    join
+    note($sformatf("clear in cycle %0d, tag error counted in cycle %0d", apb_first + REG_WAIT,
+                   stream_last + 2));
     check_reg(REG_TAG_COUNT);
     check_reg(REG_IRQ_STATUS);
+    wr(REG_IRQ_STATUS, IRQ_ALL);
   end
+  apb_random_idle = 1'b1;
+
   spacing = SPACE_RANDOM;
   random_chirps(12, 1, 400, 40);
   add_strays(2, 3);
