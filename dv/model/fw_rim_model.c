@@ -162,7 +162,6 @@ static struct {
   long long accepted;
   long long popped;
   cyc_t     last_presented;
-  cyc_t     last_popped;
 
   /* register events, kept in apply order */
   event_t   ev[MAX_EVENTS];
@@ -575,7 +574,6 @@ void fw_rim_model_reset(void) {
   m.accepted       = 0;
   m.popped         = 0;
   m.last_presented = -1000;
-  m.last_popped    = -1000;
   m.nev            = 0;
   trace("reset");
 }
@@ -695,15 +693,9 @@ int fw_rim_model_apb(long long cycle, int write, unsigned int addr, unsigned int
 }
 
 static unsigned care_bits(long long cycle, unsigned int addr) {
-  int busy_quiet = cycle - m.last_presented > QUIET && cycle - m.last_popped > QUIET;
-  if (addr == REG_STATUS) {
-    unsigned care = 0x31;
-    if (cycle - m.last_presented > QUIET) care |= 0x2;
-    if (busy_quiet) care |= 0x4;
-    return care;
-  }
-  if (addr >= REG_LEVEL && addr <= REG_LEVEL + 12)
-    return cycle - m.last_presented > QUIET ? 0xFFFFFFFFu : 0;
+  int quiet = cycle - m.last_presented > QUIET;
+  if (addr == REG_STATUS) return quiet ? 0x37u : 0x31u;
+  if (addr >= REG_LEVEL && addr <= REG_LEVEL + 12) return quiet ? 0xFFFFFFFFu : 0;
   return 0xFFFFFFFFu;
 }
 
@@ -838,7 +830,6 @@ int fw_rim_model_pop(long long cycle, int *first, int *last, int *mask, int *d0,
   }
   m.popped++;
   m.outputs++;
-  m.last_popped = cycle;
   return 1;
 }
 

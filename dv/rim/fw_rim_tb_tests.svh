@@ -400,6 +400,24 @@ task automatic test_pending();
   check_regs();
 endtask
 
+// STATUS read back to back through drains, idle gaps and held chirps, where
+// OPEN and BUSY are exact once the input has been idle for 16 cycles
+task automatic test_status();
+  apb_random_idle = 1'b0;
+  settle_settings(random_settings(rnd() % 3, 20));
+  for (int i = 0; i < 12; i++) begin
+    spacing = i % 2 == 0 ? SPACE_DENSE : SPACE_RANDOM;
+    add_chirp(int'(rnd_range(1, 300)), int'(rnd_range(1, 30)), random_bursts(), i % 4 != 3);
+    wait_stream();
+    idle_cycles(int'(rnd_range(0, 3)));
+    repeat (int'(rnd_range(20, 60))) check_reg(REG_STATUS);
+    if (i % 4 == 3) check_quiet();
+  end
+  add_chirp(5, 3, BURST_NONE);
+  wait_drained();
+  check_quiet();
+endtask
+
 // ============================================================================
 // Votes and channels
 // ============================================================================
@@ -689,6 +707,7 @@ task automatic run_test(input string name);
     "apply_dense":   test_apply_dense();
     "apply_random":  test_apply_random();
     "pending":       test_pending();
+    "status":        test_status();
     "votes":         test_votes();
     "levels":        test_levels();
     "saturation":    test_saturation();
