@@ -128,6 +128,7 @@ BENCH_F_top      := -f dv/formal_binds.f
 BENCH_F_rlc      := -f dv/rlc_formal_binds.f
 BENCH_F_rlc_conv := -f dv/rlc_formal_binds.f
 BENCH_F_rlc_int  := -f dv/rlc_formal_binds.f
+BENCH_F_rim      := -f dv/rim_formal_binds.f
 
 bench_sources = -f $(or $(BENCH_RTL_$(1)),$(RTL_F)) -f dv/$(1).f $(BENCH_F_$(1)) $(BENCH_C_$(1))
 
