@@ -122,6 +122,8 @@ BENCH_C_chain   := dv/model/fw_chain_model.c
 BENCH_C_rlc     := dv/model/fw_rlc_model.c
 BENCH_C_rlc_int := dv/model/fw_rlc_model.c
 BENCH_C_rim     := dv/model/fw_rim_model.c
+BENCH_C_rim_scene := dv/model/fw_rim_model.c dv/model/fw_rim_scene.c
+BENCH_C_rim_int   := dv/model/fw_rim_model.c dv/model/fw_rim_scene.c
 
 # The proved properties also run in the top-level and the engine's simulations
 BENCH_F_top      := -f dv/formal_binds.f
