@@ -174,6 +174,7 @@ package fw_rim_tb_pkg;
   // Input spacing of a stream segment
   typedef enum int {
     SPACE_DENSE,
+    SPACE_HALF,
     SPACE_RANDOM,
     SPACE_SPARSE
   } spacing_e;

@@ -16,6 +16,7 @@ int        clip_percent = 5;
 function automatic int unsigned vector_gap();
   case (spacing)
     SPACE_DENSE:  return 1;
+    SPACE_HALF:   return 2;
     SPACE_RANDOM: return rnd_chance(60) ? 1 : rnd_range(2, 5);
     default:      return rnd_range(1, 24);
   endcase

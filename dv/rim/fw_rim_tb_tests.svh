@@ -368,6 +368,38 @@ task automatic run_apply(input spacing_e space);
   check_regs();
 endtask
 
+// A change during a chirp of 1,000 vectors, then chirps of 5 vectors back to
+// back and a second change during the first of them, at one vector a cycle
+// and at one in two cycles. The second change must land on the same chirp.
+task automatic test_apply_spacing();
+  int        landed[2];
+  settings_s s;
+  for (int k = 0; k < 2; k++) begin
+    int base;
+    settle_settings(random_settings(MODE_SUPPRESS, 20));
+    wait_drained();
+    spacing = k == 0 ? SPACE_DENSE : SPACE_HALF;
+    base    = chirp_id + 1;
+    add_chirp(1000, k + 1, BURST_MID);
+    for (int i = 0; i < 60; i++) add_chirp(5, k + 1, random_bursts());
+    while (chirp_id < base || chirp_pos < 300) idle_cycles(1);
+    write_settings(random_settings(MODE_DETECT, 20));
+    wr(REG_APPLY, 1);
+    while (chirp_id < base + 1) idle_cycles(1);
+    wait_not_pending();
+    s = random_settings(MODE_SUPPRESS, 20);
+    wr(REG_MODE, s.mode);
+    wr(REG_MASK, s.pre | (s.post << 8) | (s.taper << 16));
+    wr(REG_APPLY, 1);
+    wait_drained();
+    landed[k] = change_chirp - base;
+    note($sformatf("second change lands on chirp %0d after the long chirp", landed[k]));
+  end
+  if (landed[0] != landed[1])
+    fail($sformatf("the second change lands on chirp %0d at one vector a cycle and %0d at one in two",
+                   landed[0], landed[1]));
+endtask
+
 task automatic test_apply_dense();
   run_apply(SPACE_DENSE);
 endtask
@@ -706,6 +738,7 @@ task automatic run_test(input string name);
     "tag_errors":    test_tag_errors();
     "apply_dense":   test_apply_dense();
     "apply_random":  test_apply_random();
+    "apply_spacing": test_apply_spacing();
     "pending":       test_pending();
     "status":        test_status();
     "votes":         test_votes();

@@ -118,7 +118,6 @@ module tb_rim
   int           max_errors;
   string        first_error;
   int           reset_cycles;
-  longint       reset_release;
 
   // stream
   vector_s      stream_q          [$];
@@ -127,6 +126,7 @@ module tb_rim
   flight_s      flight_q          [$];
   int           chirp_id;
   int           chirp_pos;
+  int           change_chirp;
   bit           chirp_open;
   longint       last_out;
   longint       out_count;
@@ -300,6 +300,10 @@ module tb_rim
     if ((flags & VEC_STARTS) != 0) begin
       chirp_id++;
       chirp_pos = 0;
+      if ((flags & VEC_TOOK_CHANGE) != 0) begin
+        change_chirp = chirp_id;
+        note($sformatf("chirp %0d takes the change", chirp_id));
+      end
     end else begin
       chirp_pos++;
     end
@@ -429,7 +433,6 @@ module tb_rim
       end
       reset_cycles++;
     end else begin
-      if (reset_cycles != 0) reset_release = cyc;
       reset_cycles = 0;
       check_known();
       fw_rim_model_tick(cyc);
@@ -663,13 +666,13 @@ module tb_rim
     in_last          = 1'b0;
     in_data          = '0;
     reset_cycles     = 0;
-    reset_release    = 0;
     cyc              = 0;
     errors           = 0;
     stream_last      = -1000;
     stream_sent      = 0;
     chirp_id         = 0;
     chirp_pos        = 0;
+    change_chirp     = 0;
     chirp_open       = 1'b0;
     last_out         = -1000;
     out_count        = 0;
