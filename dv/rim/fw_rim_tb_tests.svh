@@ -268,6 +268,20 @@ task automatic test_edge_bursts();
   settings_s s;
   burst_e    where[3];
   where = '{BURST_FIRST, BURST_LAST, BURST_EDGES};
+
+  // the review case: an idle output, then 40 vectors with a burst at the end
+  s       = default_settings(MODE_SUPPRESS);
+  s.joint = 0;
+  s.pre   = 30;
+  s.taper = 32;
+  s.clip  = 16000;
+  settle_settings(s);
+  wait_drained();
+  idle_cycles(20);
+  add_chirp(40, 1, BURST_LAST);
+  stream_q[$].data[SMP_W-1:0] = 16'h8000;
+  wait_drained();
+
   for (int r = 0; r < 3; r++) begin
     s       = random_settings(MODE_SUPPRESS, 30);
     s.pre   = 63;
@@ -298,6 +312,11 @@ endtask
 // a last tag on a stray and one-vector chirps
 task automatic test_tag_errors();
   settle_settings(random_settings(MODE_SUPPRESS, 20));
+
+  // the review case: 50 vectors without a last tag, the next first 20 cycles on
+  add_chirp(50, 1, BURST_LAST, 1'b0);
+  add_chirp(30, 21, BURST_NONE);
+  wait_drained();
   for (int i = 0; i < 24; i++) begin
     int unsigned idle;
     idle    = i < 4 ? i : rnd_range(0, 200);
