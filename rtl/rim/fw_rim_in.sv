@@ -5,7 +5,8 @@
 module fw_rim_in
   import fw_rim_pkg::*;
 #(
-  parameter int NUM_RX = RIM_MAX_RX
+  parameter int NUM_RX    = RIM_MAX_RX,
+  parameter int APPLY_GAP = RIM_APPLY_GAP
 ) (
   input  logic                        i_clk,
   input  logic                        i_rst_n,
@@ -32,9 +33,9 @@ module fw_rim_in
 
   // The gap counter stops at APPLY_GAP, where its top bit alone says that a
   // change may be taken
-  localparam int GAP_W = $clog2(RIM_APPLY_GAP) + 1;
+  localparam int GAP_W = $clog2(APPLY_GAP) + 1;
 
-  localparam logic [GAP_W-1:0] GAP_FULL = GAP_W'(RIM_APPLY_GAP);
+  localparam logic [GAP_W-1:0] GAP_FULL = GAP_W'(APPLY_GAP);
 
   // ==========================================================================
   // Signals
@@ -167,17 +168,24 @@ module fw_rim_in
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  initial begin
+    if (APPLY_GAP != (1 << (GAP_W - 1))) begin
+      $error("fw_rim_in: APPLY_GAP %0d is not a power of two", APPLY_GAP);
+    end
+  end
+
   // verilog_format: off
   a_take_on_first : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take |-> accept && in_first_r && i_pending)
   else $error("fw_rim_in: settings change taken off a chirp start");
 
   a_take_gap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take |=> !take [*RIM_APPLY_GAP-1])
+    take |=> !take [*APPLY_GAP-1])
   else $error("fw_rim_in: two settings changes closer than APPLY_GAP cycles");
 
+  // The reset edge itself loads the copies, so it starts no attempt
   a_sel_steady : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !take |=> $stable(sel_r) && $stable(active_r))
+    i_rst_n && !take |=> $stable(sel_r) && $stable(active_r))
   else $error("fw_rim_in: settings copy changed without a take");
 
   a_vec_idle_zero : assert property (@(posedge i_clk) disable iff (!i_rst_n)

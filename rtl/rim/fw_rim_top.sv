@@ -5,7 +5,10 @@
 module fw_rim_top
   import fw_rim_pkg::*;
 #(
-  parameter int NUM_RX = RIM_MAX_RX
+  parameter int NUM_RX    = RIM_MAX_RX,
+  parameter int DEPTH     = RIM_DEPTH,
+  parameter int DELAY     = RIM_DELAY,
+  parameter int APPLY_GAP = RIM_APPLY_GAP
 ) (
   input  logic                          i_clk,
   input  logic                          i_rst_n,
@@ -69,7 +72,7 @@ module fw_rim_top
   logic [NUM_RX-1:0][RIM_LEVEL_W-1:0]   level;
 
   // Store
-  logic [RIM_DEPTH-1:0][NUM_RX-1:0]     flags;
+  logic [DEPTH-1:0][NUM_RX-1:0]         flags;
   rim_launch_t                          launch;
   logic [DATA_W-1:0]                    rd_data;
   logic                                 busy;
@@ -126,7 +129,8 @@ module fw_rim_top
   // ==========================================================================
 
   fw_rim_in #(
-    .NUM_RX(NUM_RX)
+    .NUM_RX    (NUM_RX),
+    .APPLY_GAP (APPLY_GAP)
   ) u_in (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
@@ -168,8 +172,8 @@ module fw_rim_top
 
   fw_rim_store #(
     .NUM_RX(NUM_RX),
-    .DEPTH (RIM_DEPTH),
-    .DELAY (RIM_DELAY)
+    .DEPTH (DEPTH),
+    .DELAY (DELAY)
   ) u_store (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
@@ -189,8 +193,8 @@ module fw_rim_top
 
   fw_rim_mask #(
     .NUM_RX(NUM_RX),
-    .DEPTH (RIM_DEPTH),
-    .DELAY (RIM_DELAY)
+    .DEPTH (DEPTH),
+    .DELAY (DELAY)
   ) u_mask (
     .i_clk    (i_clk),
     .i_rst_n  (i_rst_n),
