@@ -301,6 +301,7 @@ lint:
 	$(foreach b,$(BUILDS),$(call check,lint,$(b),$(call lint_cmd,$(TOP),$(RTL_F),$(PARAMS_$(b))))) \
 	$(foreach b,$(BUILDS),$(call check,lint,rlc_$(b),$(call lint_cmd,$(RLC_TOP),$(RLC_F),$(RLC_PARAMS_$(b))))) \
 	$(foreach b,$(BUILDS),$(call check,lint,rim_$(b),$(call lint_cmd,$(RIM_TOP),$(RIM_F),$(RIM_PARAMS_$(b)),$(RIM_MODEL)))) \
+	$(call check,lint,rim_weights,python3 rtl/rim/fw_rim_weights.py --check) \
 	$(summary)
 
 # make test BENCHES=csync TEST_OUT=build/mine ONLY="csync large csync_wrap 1"
