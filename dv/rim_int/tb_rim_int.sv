@@ -712,7 +712,6 @@ module tb_rim_int #(
     for (int f = 0; f < frames; f++) begin
       note($sformatf("frame %0d", f));
       run_frame(loops);
-      if (f == frames / 2) fw_rim_scene_segment(0, 8);
     end
     wait_drained();
     idle_cycles(32);

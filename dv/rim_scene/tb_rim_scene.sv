@@ -301,6 +301,7 @@ module tb_rim_scene #(
   longint      chirps_out;
   longint      late_outputs;
   longint      model_checked;
+  longint      masked_out;
   int          apb_access;
   bit          apb_exp_err;
   int unsigned apb_exp_rdata;
@@ -343,9 +344,9 @@ module tb_rim_scene #(
         text = fw_rim_model_message();
       end
     end
-    $display("METRIC %s stream in=%0d out=%0d chirps=%0d model_checked=%0d mismatch=%0.0f clipped=%0.0f peak=%0.0f",
-             test_name, in_count, out_count, chirps_out, model_checked, figure(FIG_MISMATCH),
-             figure(FIG_CLIPPED), figure(FIG_PEAK));
+    $display("METRIC %s stream in=%0d out=%0d masked=%0d chirps=%0d model_checked=%0d mismatch=%0.0f clipped=%0.0f peak=%0.0f",
+             test_name, in_count, out_count, masked_out, chirps_out, model_checked,
+             figure(FIG_MISMATCH), figure(FIG_CLIPPED), figure(FIG_PEAK));
     if (errors == 0) begin
       $display("RESULT PASS %s seed=%0d", test_name, seed);
       $finish;
@@ -458,6 +459,7 @@ module tb_rim_scene #(
                         channel(out_data, 1), channel(out_data, 2), channel(out_data, 3));
     out_pos++;
     out_count++;
+    if (out_mask != 0) masked_out++;
     if (!out_last) return;
     out_open = 1'b0;
     chirps_out++;
@@ -735,20 +737,17 @@ module tb_rim_scene #(
              share(figure(FIG_CAUGHT_TONES), figure(FIG_STRONG_TONES)), figure(FIG_BURSTS_TONES));
   endtask
 
-  // Back-to-back chirps of mixed length and content, every vector checked
-  // against the model and its cycle
+  // Back-to-back chirps of mixed length and content in one scene, every
+  // vector checked against the model and its cycle. The scene is kept,
+  // because with LEVEL_CARRY a step up of the high-passed signal holds the
+  // level below it and masks whole chirps.
   task automatic test_throughput(input int chirps);
     int id;
     int length;
-    int tone_max;
     use_model = 1'b1;
     fw_rim_model_reset();
     start_segment(0, 8);
     for (int k = 0; k < chirps; k++) begin
-      if (k % 250 == 249) begin
-        tone_max = k % 500 == 249 ? 0 : 8;
-        fw_rim_scene_segment(0, tone_max);
-      end
       length = 256 + k * 37 % 512;
       id     = fw_rim_scene_chirp(length, k % 3 == 0 ? 0 : 1, 3, 10, 40, 400);
       send_chirp(id, length, SCORE_OUTPUT, 1'b0);
@@ -817,6 +816,7 @@ module tb_rim_scene #(
     chirps_out    = 0;
     late_outputs  = 0;
     model_checked = 0;
+    masked_out    = 0;
     apb_access    = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "rim_detect";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
