@@ -78,7 +78,8 @@ module fw_rim_store_props
   // ==========================================================================
 
   // The solver chooses which written vector to follow. In simulation about
-  // one vector in eight is followed.
+  // one vector in eight is followed, chosen by a generator of its own so that
+  // the bench's random stream stays as it is without the properties.
   logic mark;
 
 `ifdef FORMAL
@@ -97,13 +98,19 @@ module fw_rim_store_props
 
   assign mark = mark_free;
 `else
-  logic mark_r;
+  localparam logic [15:0] LFSR_TAPS = 16'hB400;
+
+  logic [15:0] lfsr_r;
 
   always_ff @(posedge i_clk) begin
-    mark_r <= ($urandom_range(7) == 0);
+    if (!i_rst_n) begin
+      lfsr_r <= 16'hACE1;
+    end else begin
+      lfsr_r <= (lfsr_r >> 1) ^ (lfsr_r[0] ? LFSR_TAPS : '0);
+    end
   end
 
-  assign mark = mark_r;
+  assign mark = (lfsr_r[2:0] == '0);
 `endif
 
   // ==========================================================================

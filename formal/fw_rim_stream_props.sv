@@ -314,8 +314,9 @@ module fw_rim_stream_props
   else $error("fw_rim_stream_props: accepted vector differs from the tag rules");
 
   a_out_stages : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n, 8) && $past(launch.valid, 8) |-> o_smp_valid)
-  else $error("fw_rim_stream_props: launch without an output");
+    launched_r[7] || o_smp_valid |-> launched_r[7] && o_smp_valid)
+  else $error("fw_rim_stream_props: output %0d, launch eight cycles before %0d", o_smp_valid,
+              launched_r[7]);
 
   a_leave : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     leaving |-> o_smp_valid && o_smp_first == first_r && o_smp_last == last_r
