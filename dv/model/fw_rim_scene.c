@@ -241,11 +241,6 @@ static void spectrum(const double *x, int n, double *power) {
 /* Mask and taper                                                             */
 /* ========================================================================== */
 
-int fw_rim_scene_weight(int taper, int d) {
-  if (taper < 1 || taper > 32 || d < 1 || d > taper) return 0;
-  return weight[taper][d];
-}
-
 /* Distance of every sample of one channel to its nearest masked sample, or
    -1 when the channel has none */
 static void distances(const chirp_t *chirp, int c, int *dist) {

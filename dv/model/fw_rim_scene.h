@@ -65,7 +65,6 @@ int    fw_rim_scene_sample(int id, int n, int c);
 void   fw_rim_scene_output(int id, int n, int mask, int y0, int y1, int y2, int y3);
 int    fw_rim_scene_score(int id, int flags);
 double fw_rim_scene_figure(int what);
-int    fw_rim_scene_weight(int taper, int d);
 
 #ifdef __cplusplus
 }

@@ -302,6 +302,7 @@ module tb_rim_scene #(
   longint      late_outputs;
   longint      model_checked;
   longint      masked_out;
+  int          segment_chirps;
   int          apb_access;
   bit          apb_exp_err;
   int unsigned apb_exp_rdata;
@@ -315,10 +316,6 @@ module tb_rim_scene #(
     errors++;
     if (errors == 1) first_error = reason;
     if (errors <= MAX_ERRORS) $display("ERROR cycle %0d: %s", cyc, reason);
-  endfunction
-
-  function automatic void note(input string step);
-    $display("cycle %0d: %s", cyc, step);
   endfunction
 
   function automatic real figure(input int what);
@@ -516,6 +513,7 @@ module tb_rim_scene #(
     repeat (cycles) @(posedge clk);
     #1;
     rst_n = 1'b1;
+    segment_chirps = 0;
     sent_q.delete();
     in_cycle_q.delete();
     out_open = 1'b0;
@@ -590,6 +588,7 @@ module tb_rim_scene #(
     entry.flags  = flags;
     entry.warm   = warm;
     sent_q.push_back(entry);
+    segment_chirps++;
     for (int n = 0; n < length; n++) begin
       @(posedge clk);
       #1;
@@ -609,6 +608,7 @@ module tb_rim_scene #(
     in_data  = '0;
   endtask
 
+  // Every chirp of the segment out and reported, with no tag error
   task automatic wait_drained();
     longint start;
     stop_stream();
@@ -621,6 +621,9 @@ module tb_rim_scene #(
         finish_test();
       end
     end
+    idle_cycles(2);
+    expect_reg(REG_CHIRP_COUNT, segment_chirps, "CHIRP_COUNT");
+    expect_reg(REG_TAG_COUNT, 0, "TAG_COUNT");
   endtask
 
   // Burst-free chirps after reset let the levels settle before scoring
@@ -817,6 +820,7 @@ module tb_rim_scene #(
     late_outputs  = 0;
     model_checked = 0;
     masked_out    = 0;
+    segment_chirps = 0;
     apb_access    = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "rim_detect";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
