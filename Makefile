@@ -341,8 +341,9 @@ elab:
 	$(foreach b,$(BUILDS),$(call check,elab,rim_$(b),$(call elab_cmd,rim_$(b),$(RIM_TOP),$(RIM_F),$(RIM_PARAMS_$(b))))) \
 	$(summary)
 
-# The sequencer's and the engine's tables, each with its own enabled units
-MUTANT_TABLES := mutants rlc_mutants
+# The tables of the sequencer, the engine and the interference block, each
+# with its own enabled units
+MUTANT_TABLES := mutants rlc_mutants rim_mutants
 
 mutants:
 	@passed=0; failed=0; \
