@@ -263,11 +263,15 @@ task automatic write_settings(input settings_s s);
   wr(REG_HEAVY_LIMIT, s.heavy | noise_bits(32'hFFFF));
 endtask
 
-// Waits until no change is pending, which needs a chirp start
+// Waits until no change is pending. A change lands on a chirp start at least
+// APPLY_GAP vectors after the last one, so short opener chirps are sent to
+// carry it.
 task automatic wait_not_pending(input longint limit = 200_000);
   longint start;
   start = cyc;
   while (info(INFO_PENDING) != 0 || info(INFO_APPLY_DUE) != 0) begin
+    if (stream_q.size() == 0)
+      add_chirp(int'(rnd_range(1, 140)), random_chirp_gap(30), BURST_NONE);
     idle_cycles(1);
     if (cyc - start > limit) begin
       fail("the change stayed pending");
@@ -288,16 +292,11 @@ function automatic string describe(input settings_s s);
                    s.thr_floor, s.clip, s.pre, s.post, s.taper, s.heavy);
 endfunction
 
-// A change lands on a chirp start at least APPLY_GAP vectors after the last
-// one, so a short opener chirp is sent to carry it
 task automatic settle_settings(input settings_s s);
   note(describe(s));
   new_scene();
   apply_settings(s);
-  while (info(INFO_APPLY_DUE) != 0 || info(INFO_PENDING) != 0) begin
-    if (stream_q.size() == 0) add_chirp(int'(rnd_range(1, 140)), random_chirp_gap(30), BURST_NONE);
-    idle_cycles(1);
-  end
+  wait_not_pending();
 endtask
 
 // ============================================================================
