@@ -547,7 +547,7 @@ module tb_rim_int #(
                        c, channel(out_data, c), y[c]));
     if (rpt_valid !== 1'(last))
       fail($sformatf("chirp %0d: o_rpt_valid %0b, expected %0b", f.chirp, rpt_valid, last[0]));
-    else if (last && {rpt_masked, rpt_bursts, rpt_heavy, rpt_tag_error} !==
+    else if (last != 0 && {rpt_masked, rpt_bursts, rpt_heavy, rpt_tag_error} !==
              {16'(masked), 16'(bursts), 1'(heavy), 1'(tag_error)})
       fail($sformatf("report of chirp %0d: %0d %0d %0b %0b, expected %0d %0d %0b %0b", f.chirp,
                      rpt_masked, rpt_bursts, rpt_heavy, rpt_tag_error, masked, bursts, heavy[0],
