@@ -171,17 +171,22 @@ COV_DEFINE       = +define+FW_TB_GROUP_{group}
 
 # Each block is measured over its own RTL, with its own benches, cover
 # points and exclusions
-COV_BLOCKS        := rcs rlc
+COV_BLOCKS        := rcs rlc rim
 COV_BENCHES_rcs   := top csync chain
 COV_BENCHES_rlc   := $(RLC_BENCHES)
+COV_BENCHES_rim   := rim
 COV_RTL_rcs       := rtl
 COV_RTL_rlc       := rtl/rlc
+COV_RTL_rim       := rtl/rim
 COV_COVER_rcs     := dv/cover.f
 COV_COVER_rlc     := dv/rlc_cover.f
+COV_COVER_rim     := dv/rim_cover.f
 COV_WAIVERS_rcs   := lint/coverage_waivers
 COV_WAIVERS_rlc   := lint/rlc_coverage_waivers
+COV_WAIVERS_rim   := lint/rim_coverage_waivers
 COV_OUT_rcs       := $(COV_DIR)
 COV_OUT_rlc       := $(COV_DIR)_rlc
+COV_OUT_rim       := $(COV_DIR)_rim
 COV_BLOCK         ?= rcs
 COV_COVER          = $(COV_COVER_$(COV_BLOCK))
 
