@@ -419,3 +419,203 @@ Five change a reset value or the width of a cast and cannot be seen at the
 ports; each was proved equivalent once with eqy by ``dv/mutants/equiv/prove``
 (not rerun by ``make mutants``). Two more reset-value mutants (6 and 10) are
 waived, because their proofs at the engine's top did not finish.
+
+5 Interference Mitigation Block
+===============================
+
+5.1 Bench
+---------
+
+The receive interference mitigation block (``fw_rim_top``) is verified in the
+rim testbench, ``tb_rim``, written from the Flatworm-RCS Receive Interference
+Mitigation Specification. Its reference model, ``dv/model/fw_rim_model.c``, is
+transaction level. It takes the settings writes, the APPLY commits placed in
+the vector stream, the input vectors with their tags, and the resets, and it
+gives every output vector with its samples, mask and tags, every chirp
+report, the counters, the interrupt status, PENDING and STATUS.MODE, and the
+levels. It knows of cycles only what the specification makes visible: the
+order of an APPLY and a chirp start (section 6.2) and the visibility cycles
+of the registers (section 7.3). The taper weights are computed from the
+formula of section 5.2 in double precision and rounded to the nearest
+integer.
+
+The bench computes the cycle of every output vector itself, from the cycles
+in which the vectors were presented and the chirps closed, by the ready rule
+of section 3.2. It checks that each vector leaves in exactly that cycle, in
+order, with the model's samples, mask, tags and report, and that no vector is
+lost, added or duplicated. It also checks the following in every cycle:
+
+* ``o_irq`` against the model's IRQ_STATUS and IRQ_EN;
+* every sample and report output zero while its strobe is low, and every
+  output zero from the second cycle of a reset on;
+* ``o_pready`` in the third access cycle of every transfer and in no earlier
+  one, and ``o_pslverr`` and ``o_prdata`` against the model's verdict and
+  value for the first access cycle, with ``o_prdata`` zero on writes and
+  refused transfers.
+
+STATUS.OPEN, STATUS.BUSY and LEVEL are compared only when the specification
+fixes them, that is when no vector was presented in the 16 cycles before the
+first access cycle. BUSY then reads 1 exactly while an accepted vector has
+not left in a cycle before the first access cycle. An APPLY write is judged
+against PENDING in the cycle in which it takes effect, because ignoring it is
+no refusal, while a settings write is refused by PENDING in its first access
+cycle.
+
+Every line of ``dv/tests/rim.list`` names a test, a build and a seed. The
+large build has four receive channels and the small build two, passed to the
+bench as its parameter ``NUM_RX``.
+
+5.2 Tests
+---------
+
+The tests of ``rim.list`` are listed in the following table. Each runs in
+both builds.
+
+.. table:: Interference block tests
+
+   ============= ================================================================
+   Test          Purpose
+   ============= ================================================================
+   smoke         Reset values, chirps in BYPASS, then the default settings in
+                 SUPPRESS
+   regs          Every register with ones, zeros and random words, each bad
+                 field value, read-only, write-only and clear-on-write
+                 registers, strobes, unmapped and misaligned addresses, the
+                 shadow read back before APPLY
+   apb_errors    Refused and accepted transfers back to back with traffic,
+                 settings writes while PENDING
+   mode_bypass,  Each mode with random settings and random chirps, one vector
+   mode_detect,  a cycle and random spacing, with register reads alongside
+   mode_suppress
+   limits        Every TAPER with PRE 63 and POST 0, then PRE 0 and POST 255,
+                 LEVEL_SHIFT 3 and 10, DIFF_ORDER 1 and 2, THR_MULT 0 and 255,
+                 CLIP_LEVEL, JOINT and channel subsets, full-scale white chirps
+   dense         Chirps back to back at one vector a cycle
+   sparse        Random spacing inside and between chirps
+   short_chirps  Chirps of 1 to 40 vectors right after a long chirp and after
+                 an idle output, chirps shorter than DELAY, PRE 63 and TAPER 32
+   edge_bursts   Bursts at a chirp's first and last vectors with PRE 63 and
+                 TAPER 32, chirps of 1 to 300 vectors
+   tag_errors    A missing last tag followed by a first after 0 to 200 idle
+                 cycles, stray vectors, a last tag on a stray, chirps of one
+                 vector, and a chirp held open until the next first
+   apply_dense   APPLY commits as fast as the registers take them, during
+                 short and long chirps at one vector a cycle, with settings
+                 writes refused while PENDING
+   apply_random  The same with random spacing
+   apply_spacing The review case of IR-2: a change during a chirp of 1,000
+                 vectors, chirps of 5 vectors back to back and a second change
+                 during the first of them, at one vector a cycle and at one in
+                 two cycles, the second change on the same chirp in both
+   pending       PENDING and STATUS.MODE read back to back from the APPLY on,
+                 with the chirp start that takes the change 0 to 6 cycles
+                 after the APPLY
+   status        STATUS read back to back through drains, idle gaps and
+                 chirps held open
+   votes         VOTES of zero, VOTES above the enabled count, a single
+                 channel, no channel enabled
+   levels        LEVEL at idle after every chirp, with LEVEL_CARRY on and off,
+                 LEVEL_SHIFT 3 to 10 and BYPASS chirps in between
+   saturation    A chirp of 132,000 vectors masked on every other vector,
+                 MASKED and BURSTS saturated, HEAVY and the counters
+   irq           Interrupt enables, W1C and counter clears placed in the
+                 cycles around reports and tag errors
+   reset_mid     Reset alone in mid-traffic and in mid-drain, with an access
+                 and a vector in the first cycle after it
+   random        Everything above at random, with resets
+   ============= ================================================================
+
+The seeds are fixed in the list, which holds 42 runs per build. The whole
+list takes about two minutes of CPU time per build with the simulator, and
+no run takes more than 6 seconds.
+
+5.3 Review Findings
+-------------------
+
+The rim runs that cover the findings of the Flatworm-RCS Design Review,
+section 3, are listed in the following table. Findings IR-3 and IR-4 concern
+the figures of merit and are covered by the scene bench.
+
+.. table:: Review findings and their tests
+
+   ======= =========================== ==============================================
+   Finding Tests                       Check
+   ======= =========================== ==============================================
+   IR-1    short_chirps, edge_bursts   Ready cycle and value of every vector of
+                                       chirps of 1 to 40 vectors after a long chirp
+                                       and after an idle output, bursts at the
+                                       first and last vectors, PRE 63, TAPER 32
+   IR-2    apply_dense, apply_random,  Output against the model with changes
+           apply_spacing, pending      committed in quick succession at one vector
+                                       a cycle and at random spacing, the review
+                                       case landing on the same chirp at both
+                                       spacings, PENDING timing, writes refused
+                                       while PENDING
+   IR-5    tag_errors                  Ready cycles, reports and TAG_ERROR of chirps
+                                       closed by the next first after 0 to 200 idle
+                                       cycles, and a chirp held until the next first
+   ======= =========================== ==============================================
+
+5.4 Cover Points
+----------------
+
+The cover points are in ``dv/rim/fw_rim_cover.sv``, bound into
+``fw_rim_top`` through ``dv/rim_cover.f``. They use the top-level ports
+alone. The settings of each chirp are rebuilt from the APB transfers and the
+input stream by the rules of section 6 of the block's specification, and a
+queue carries them to the output side. The cover points are listed in the
+following table.
+
+.. table:: Interference block cover points
+
+   ======================== ===============================================================
+   Point                    Hit when
+   ======================== ===============================================================
+   cp_chirp_bypass          A chirp starts in BYPASS
+   cp_chirp_detect          A chirp starts in DETECT
+   cp_chirp_suppress        A chirp starts in SUPPRESS
+   cp_detect_masked         A masked vector leaves in DETECT
+   cp_suppress_masked       A masked vector leaves in SUPPRESS
+   cp_all_channels_masked   Every channel of a vector masked
+   cp_votes_zero            A chirp starts with JOINT set and VOTES 0
+   cp_votes_over_enabled    A chirp starts with VOTES above the enabled count
+   cp_no_channel_enabled    A chirp starts in DETECT or SUPPRESS with no channel enabled
+   cp_burst_at_first        A chirp's first vector masked, SUPPRESS with PRE 63 and
+                            TAPER 32
+   cp_burst_at_last         A chirp's last vector masked, SUPPRESS with PRE 63 and
+                            TAPER 32
+   cp_short_after_long      A chirp of at most 40 vectors starts right after one of
+                            more than DELAY vectors
+   cp_chirp_of_one          A vector with both tags
+   cp_chirps_b2b            A first vector in the cycle after a last vector
+   cp_drain_after_close     A vector leaves with no chirp open and the input idle
+   cp_drain_bound           A last vector leaves 126 cycles after its close
+   cp_tag_missing_last      A first vector while a chirp is open
+   cp_tag_close_at_once     The same in the cycle after the open chirp's last vector
+   cp_tag_close_late        The same after at least 150 idle cycles
+   cp_tag_stray             A stray vector
+   cp_tag_stray_last        A stray vector with a last tag
+   cp_report_tag_error      A report with TAG_ERROR
+   cp_apply_at_start        An APPLY ``o_pready`` in the cycle of a chirp start
+   cp_apply_gap_wait        A chirp start that leaves a change pending for APPLY_GAP
+   cp_apply_while_pending   An APPLY write while a change is pending
+   cp_write_refused_pending A settings write refused while a change is pending
+   cp_report_heavy          A report with HEAVY
+   cp_report_saturated      A report with MASKED and BURSTS saturated
+   cp_count_clear_report    A counter clear in the cycle of a report
+   cp_tag_clear_event       A TAG_COUNT clear in the cycle in which a tag error counts
+   cp_irq_clear_event       An INTERFERED clear in the cycle of an interfered report
+   cp_irq_raised            ``o_irq`` high
+   cp_reset_in_traffic      Reset while a chirp is open
+   cp_reset_in_drain        Reset while a closed chirp drains
+   cp_access_after_reset    An access whose setup cycle is the first after reset
+   cp_vector_after_reset    A vector in the first cycle after reset
+   ======================== ===============================================================
+
+The block is not yet one of the blocks of ``make coverage``. Measured by the
+same coverage script over ``rtl/rim`` with the rim list and these cover
+points, 83 of 84 runs passed (the failing run met a testbench fault since
+fixed), line coverage was 944 of 947 (99.7%), branch coverage 897 of 902
+(99.4%), and every cover point was hit. The five missed points all lie in the
+register unit. The Verilator build of the bench took 12 minutes or more on a
+shared machine, because all the tests form one coroutine.
