@@ -48,15 +48,30 @@ module fw_csync_est
   // Rounded means
   // ==========================================================================
 
+  // The 128 samples of a round always add up to a multiple of 64, so about
+  // half the rounds end exactly half-way between two steps. Such ties go to
+  // the even step, because rounding them up would bias PHI and D by a
+  // quarter step.
   logic signed [  SUM_W-1:0] up_rounded;
   logic signed [  SUM_W-1:0] dn_rounded;
+  logic                      up_tie;
+  logic                      dn_tie;
+  logic        [  PHI_W-1:0] phi_half_up;
+  logic        [  PHI_W-1:0] phi_next;
+  logic signed [ MEAN_W-1:0] dn_half_up;
   logic signed [ MEAN_W-1:0] dn_mean;
   logic        [DELAY_W-1:0] delay_next;
 
-  assign up_rounded = up_sum_r + SUM_W'(1 << (MEAN_SHIFT - 1));
-  assign dn_rounded = dn_sum_r + SUM_W'(1 << (MEAN_SHIFT - 1));
-  assign dn_mean    = MEAN_W'(dn_rounded >>> MEAN_SHIFT);
-  assign delay_next = dn_mean[MEAN_W-1] ? '0 : DELAY_W'(dn_mean);
+  assign up_rounded  = up_sum_r + SUM_W'(1 << (MEAN_SHIFT - 1));
+  assign dn_rounded  = dn_sum_r + SUM_W'(1 << (MEAN_SHIFT - 1));
+  assign up_tie      = (up_rounded[MEAN_SHIFT-1:0] == '0);
+  assign dn_tie      = (dn_rounded[MEAN_SHIFT-1:0] == '0);
+
+  assign phi_half_up = up_rounded[MEAN_SHIFT+PHI_W-1:MEAN_SHIFT];
+  assign phi_next    = {phi_half_up[PHI_W-1:1], phi_half_up[0] && !up_tie};
+  assign dn_half_up  = MEAN_W'(dn_rounded >>> MEAN_SHIFT);
+  assign dn_mean     = {dn_half_up[MEAN_W-1:1], dn_half_up[0] && !dn_tie};
+  assign delay_next  = dn_mean[MEAN_W-1] ? '0 : DELAY_W'(dn_mean);
 
   // ==========================================================================
   // Estimates
@@ -75,7 +90,7 @@ module fw_csync_est
       delay_valid_r <= 1'b0;
     end else begin
       if (i_commit_up) begin
-        phi_r       <= up_rounded[MEAN_SHIFT+PHI_W-1:MEAN_SHIFT];
+        phi_r       <= phi_next;
         phi_valid_r <= 1'b1;
       end
       if (i_commit_dn) begin
@@ -92,7 +107,7 @@ module fw_csync_est
 
   logic unused_bits;
 
-  assign unused_bits = ^{up_rounded[SUM_W-1:MEAN_SHIFT+PHI_W], up_rounded[MEAN_SHIFT-1:0]};
+  assign unused_bits = ^up_rounded[SUM_W-1:MEAN_SHIFT+PHI_W];
 
   // ==========================================================================
   // Assertions

@@ -43,14 +43,19 @@ module fw_csync_fs
   // ==========================================================================
 
   // The start instant 512(g + FS_LATENCY - 32k) + PHI is rounded to 1/64
-  // cycle once here. A fraction that rounds to 64/64 moves the strobe one
-  // cycle later with code 0. The offset is kept one cycle short of the start
-  // instant, because the strobe flop is set from the compare a cycle earlier.
+  // cycle once here, with a PHI half-way between two codes going to the even
+  // one. A fraction that rounds to 64/64 moves the strobe one cycle later
+  // with code 0. The offset is kept one cycle short of the start instant,
+  // because the strobe flop is set from the compare a cycle earlier.
+  logic [        6:0] phi_half_up;
+  logic               phi_tie;
   logic [        6:0] rounded_phi;
   logic [CYCLE_W-1:0] start_offset_r;
   logic [ CODE_W-1:0] start_code_r;
 
-  assign rounded_phi = 7'((10'(i_phi) + 10'd4) >> 3);
+  assign phi_half_up = 7'((10'(i_phi) + 10'd4) >> 3);
+  assign phi_tie     = (i_phi[2:0] == 3'd4);
+  assign rounded_phi = {phi_half_up[6:1], phi_half_up[0] && !phi_tie};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -172,13 +172,16 @@ module fw_csync_round
   assign probe_calc = probe_slot && (time_r[$clog2(SLOT_CYCLES)-1:0] == 5'(PROBE_CALC));
   assign probe_issue = probe_slot && (time_r[$clog2(SLOT_CYCLES)-1:0] == 5'(PROBE_CALC + 1));
 
-  // Sweep s = j mod 8 taps in 1/1024 units, plus the centred dither
-  // 2 x floor(j / 8) + 1 sixteenths of a tap.
+  // Sweep s = j mod 8 taps in 1/1024 units, plus a dither of 2i + 1
+  // sixteenths of a tap for even i = floor(j / 8) and 2i for odd i. The
+  // offset has 1/1024 steps, and eight odd sixteenths would leave the mean
+  // launch of every odd offset a sixteenth late. The paired set keeps even
+  // offsets exact and puts odd ones a sixteenth early or late by bit 1.
   always_ff @(posedge i_clk) begin
     if (probe_calc) begin
       probe_value_r <= i_offset
                        + OFFSET_W'({probe_index_r[2:0], 4'b0000})
-                       + OFFSET_W'({probe_index_r[5:3], 1'b1});
+                       + OFFSET_W'({probe_index_r[5:3], !probe_index_r[3]});
     end
   end
 

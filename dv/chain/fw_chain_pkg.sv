@@ -83,6 +83,7 @@ package fw_chain_pkg;
     input int sweep,
     input int rho
   );
+  import "DPI-C" function int fw_chain_probe_rho(input int slot);
   import "DPI-C" function longint fw_chain_snap(
     input longint reading,
     input int phi
@@ -105,6 +106,8 @@ package fw_chain_pkg;
     input longint fall
   );
   import "DPI-C" function int fw_chain_dn_end(output int delay);
+  import "DPI-C" function int fw_chain_up_tie_down();
+  import "DPI-C" function int fw_chain_dn_tie_down();
 
   // ==========================================================================
   // Noise source

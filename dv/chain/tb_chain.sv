@@ -223,6 +223,8 @@ module tb_chain
   bit    timestamps;
   int    errors = 0;
   real   worst_ps = 0.0;
+  real   residual_moment = 0.0;
+  real   residual_weight = 0.0;
   int    phi_read       [NUM_DEV] = '{default: 0};
   int    csync_errors   [NUM_DEV] = '{default: 0};
   fw_rng rng;
@@ -323,6 +325,7 @@ module tb_chain
       "chain8_asym":      devices = 8;
       "chain8_asym_neg":  devices = 8;
       "chain8_asym_rand": devices = 8;
+      "chain8_sym":       devices = 8;
       "chain_wrap":       devices = 3;
       "chain_phi_edge":   devices = 4;
       "chain_top4": begin
@@ -370,6 +373,11 @@ module tb_chain
       "chain8_asym_neg": begin
         for (int hop = 0; hop < devices - 1; hop++)
         u_link.set_hop(hop, u_link.forward_ps[hop], -50.0);
+      end
+
+      "chain8_sym": begin
+        for (int hop = 0; hop < devices - 1; hop++)
+        u_link.set_hop(hop, u_link.forward_ps[hop], 0.0);
       end
 
       "chain8_asym_rand": begin
@@ -763,7 +771,7 @@ module tb_chain
         best_edge     = edge_index;
       end
     end
-    rounded     = (phi_read[device] + 4) / 8;
+    rounded     = fw_chain_phi_code(phi_read[device]) + 64 * fw_chain_phi_carry(phi_read[device]);
     strobe_edge = best_edge + longint'(rounded) / 64;
     code        = rounded % 64;
   endtask
@@ -798,6 +806,10 @@ module tb_chain
       offset_ps   = instant_ps - fw_chain_fs_target(device, master_ps);
       magnitude   = (offset_ps < 0.0) ? -offset_ps : offset_ps;
       if (magnitude > worst_ps) worst_ps = magnitude;
+      if (frame == 0) begin
+        residual_moment += real'(device) * (offset_ps - expected_offset_ps(device));
+        residual_weight += real'(device * device);
+      end
       predict_strobe(device, master_ps, expected_edge, expected_code);
       $display(
           "frame %0d device %0d: start %.1f ps (expected %.1f), edge %0d code %0d (ideal %0d %0d)",
@@ -1035,7 +1047,10 @@ module tb_chain
     else $display("frame-start timestamps not compared (enable with +TIMESTAMPS)");
     check_counters();
 
-    $display("METRIC chain_worst_ps=%.1f devices=%0d build=%s", worst_ps, devices, BUILD);
+    // Residual per hop beyond the asymmetry, fitted through the master. One
+    // run is far too noisy to judge it, but the sweep averages it over seeds.
+    $display("METRIC chain_worst_ps=%.1f hop_residual_ps=%.3f devices=%0d build=%s", worst_ps,
+             residual_moment / residual_weight, devices, BUILD);
     if (errors != 0) fail($sformatf("%0d errors, worst %.1f ps", errors, worst_ps));
     $display("RESULT PASS %s seed=%0d", test_name, seed);
     $finish;

@@ -199,7 +199,7 @@ module tb_csync
     up_pulse(grid, 0, 8, ROUND_WIDTH);
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (slot == fault_slot && fault == FAULT_LOST) continue;
-      up_pulse(grid + 32 * (longint'(slot) + 1), slot % 8, 2 * (slot / 8) + 1,
+      up_pulse(grid + 32 * (longint'(slot) + 1), slot % 8, fw_chain_probe_rho(slot),
                (slot == fault_slot && fault == FAULT_MALFORMED) ? 64'd3 : PROBE_WIDTH);
       if (slot == fault_slot && fault == FAULT_DUPLICATE) begin
         up_pulse(grid + 32 * (longint'(slot) + 1) + 6, 0, 8, PROBE_WIDTH);
@@ -330,6 +330,10 @@ module tb_csync
   int      rounds_aborted = 0;
   int      rounds_errored = 0;
   int      frames_started = 0;
+  int      up_ties = 0;
+  int      dn_ties = 0;
+  int      code_ties = 0;
+  int      odd_launches = 0;
 
   function automatic void expect_launch(longint grid, int sweep, int rho, longint width, int slot);
     launch_t launch;
@@ -365,10 +369,11 @@ module tb_csync
     if (gap_dn_error) fw_chain_dn_pulse(0, 0);
     gap_dn_error = 1'b0;
     expect_launch(grid + 32, 0, 8, ROUND_WIDTH, -1);
+    if (!cfg.last && ((2 * ref_phi - ref_delay) % 4 + 4) % 4 == 1) odd_launches++;
     if (!cfg.last) echo_on_cycle = expect_launches[$].rise_cycle + ROUND_WIDTH + ECHO_ON;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      expect_launch(grid + 32 * (longint'(slot) + 2), slot % 8, 2 * (slot / 8) + 1, PROBE_WIDTH,
-                    slot);
+      expect_launch(grid + 32 * (longint'(slot) + 2), slot % 8, fw_chain_probe_rho(slot),
+                    PROBE_WIDTH, slot);
     end
   endfunction
 
@@ -405,6 +410,7 @@ module tb_csync
       if (!up_error) begin
         ref_phi       = phi;
         ref_phi_valid = 1'b1;
+        up_ties += fw_chain_up_tie_down();
       end
     end
     if (!cfg.last) begin
@@ -412,6 +418,7 @@ module tb_csync
       if (!dn_error) begin
         ref_delay       = delay;
         ref_delay_valid = 1'b1;
+        dn_ties += fw_chain_dn_tie_down();
       end
     end
     ref_err_up       = up_error;
@@ -432,7 +439,8 @@ module tb_csync
   function automatic void frame_start(longint grid, longint notice_cycle);
     int     rounded;
     longint strobe;
-    rounded = (ref_phi + 4) / 8;
+    rounded = fw_chain_phi_code(ref_phi) + 64 * fw_chain_phi_carry(ref_phi);
+    if (!is_master && ref_phi % 16 == 4) code_ties++;
     strobe  = grid + longint'(cfg.fs_latency) - HOP * longint'(cfg.position) + longint'(rounded) / 64;
     ref_strobe_cycle = strobe;
     ref_strobe_code = rounded % 64;
@@ -1421,6 +1429,33 @@ module tb_csync
         end
         slave_frame();
         slave_frame();
+      end
+
+      // Ties that round to even differ from rounding up only when the upper
+      // neighbour is odd, and the probe dither differs from odd offsets alone
+      // only when 2 x PHI - D = 1 mod 4. The virtual master is moved onto
+      // PHI = 16m + 4 between rounds, and the rounds go on until a round has
+      // met each case on each side.
+      "csync_ties": begin
+        int target;
+        target = 16 * rng.range(1, 30) + 4;
+        setup(1'b0, real'(target));
+        build_hops(JITTER_PS);
+        wait_reset();
+        for (int attempt = 0; attempt < 48; attempt++) begin
+          slave_rounds(1, FAULT_NONE, 0);
+          if (up_ties > 0 && dn_ties > 0 && odd_launches > 0 && ref_phi % 16 == 4) break;
+          master_phase_ps += real'(wrap_units(target - ref_phi)) * CYCLE_PS / 512.0;
+          if (master_phase_ps < 0.0) master_phase_ps += CYCLE_PS;
+          if (master_phase_ps >= CYCLE_PS) master_phase_ps -= CYCLE_PS;
+        end
+        slave_frame();
+        $display("%0d rounds, ties rounded down: %0d upstream, %0d downstream, %0d code",
+                 rounds_done, up_ties, dn_ties, code_ties);
+        $display("%0d rounds launched with 2 x PHI - D = 1 mod 4", odd_launches);
+        if (up_ties == 0 || dn_ties == 0 || odd_launches == 0 || code_ties == 0) begin
+          note_error("not every tie and launch case was met");
+        end
       end
 
       // Round clock gated outside rounds

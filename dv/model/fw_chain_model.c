@@ -213,14 +213,22 @@ int64_t fw_chain_snap(int64_t reading, int phi)
   return floor_div(reading - phi + 256, 512);
 }
 
+/* Nearest 1/64 cycle to PHI, 0 to 64, ties to the even code */
+static int phi_rounded(int phi)
+{
+  int code = (phi + 4) >> 3;
+  if ((phi & 7) == 4) code &= ~1;
+  return code;
+}
+
 int fw_chain_phi_code(int phi)
 {
-  return ((phi + 4) >> 3) & (FW_CHAIN_CODE_UNITS - 1);
+  return phi_rounded(phi) & (FW_CHAIN_CODE_UNITS - 1);
 }
 
 int fw_chain_phi_carry(int phi)
 {
-  return ((phi + 4) >> 3) >= FW_CHAIN_CODE_UNITS;
+  return phi_rounded(phi) >= FW_CHAIN_CODE_UNITS;
 }
 
 /* ========================================================================== */
@@ -233,6 +241,7 @@ typedef struct {
   int64_t launch[SLOTS];
   int     seen[SLOTS];
   int     error;
+  int     down;
 } side_t;
 
 static side_t upstream;
@@ -240,12 +249,31 @@ static side_t downstream;
 
 static int sweep_of(int slot) { return slot % 8; }
 
+/* Dither of probe slot j in 1/1024 cycle: 2i + 1 for even i = j / 8, 2i for odd i */
+int fw_chain_probe_rho(int slot)
+{
+  int step = (slot / 8) % 8;
+  return 2 * step + 1 - (step & 1);
+}
+
+/* Mean of the 128 samples of a round, ties to even. A tie whose upper
+   neighbour is odd goes down, which is noted for the tests. */
+static int64_t round_mean(int64_t sum, int *down)
+{
+  int64_t mean = floor_div(sum + 64, 128);
+  int     tie  = (sum - 128 * floor_div(sum, 128)) == 64;
+  *down = tie && (mean & 1);
+  if (*down) mean -= 1;
+  return mean;
+}
+
 /* Upstream side, from the rising reading of the ROUND that started it */
 void fw_chain_up_begin(int64_t round_rise)
 {
   upstream.base  = floor_div(round_rise, 512);
   upstream.sum   = 0;
   upstream.error = 0;
+  upstream.down  = 0;
   for (int slot = 0; slot < SLOTS; slot++) upstream.seen[slot] = 0;
 }
 
@@ -283,7 +311,7 @@ int fw_chain_up_end(int *phi)
     if (!upstream.seen[slot]) upstream.error = 1;
   }
   if (!upstream.error) {
-    int64_t mean = floor_div(upstream.sum + 64, 128);
+    int64_t mean = round_mean(upstream.sum, &upstream.down);
     *phi = (int)(((mean % 512) + 512) % 512);
   }
   return upstream.error;
@@ -294,6 +322,7 @@ void fw_chain_dn_begin(void)
 {
   downstream.sum   = 0;
   downstream.error = 0;
+  downstream.down  = 0;
   for (int slot = 0; slot < SLOTS; slot++) {
     downstream.seen[slot]   = 0;
     downstream.launch[slot] = INT64_MIN / 4;
@@ -335,8 +364,12 @@ int fw_chain_dn_end(int *delay)
     if (!downstream.seen[slot]) downstream.error = 1;
   }
   if (!downstream.error) {
-    int64_t mean = floor_div(downstream.sum + 64, 128);
+    int64_t mean = round_mean(downstream.sum, &downstream.down);
     *delay = (mean < 0) ? 0 : (int)mean;
   }
   return downstream.error;
 }
+
+/* Whether the last estimate of a side was a tie rounded down */
+int fw_chain_up_tie_down(void) { return upstream.down; }
+int fw_chain_dn_tie_down(void) { return downstream.down; }

@@ -49,6 +49,7 @@ int     fw_chain_symbol(int64_t width);
 
 /* Launches and frame start */
 int64_t fw_chain_launch_q(int64_t grid, int phi, int delay, int sweep, int rho);
+int     fw_chain_probe_rho(int slot);
 int64_t fw_chain_snap(int64_t reading, int phi);
 int     fw_chain_phi_code(int phi);
 int     fw_chain_phi_carry(int phi);
@@ -61,6 +62,8 @@ void    fw_chain_dn_begin(void);
 void    fw_chain_dn_launch(int slot, int64_t q);
 void    fw_chain_dn_pulse(int64_t rise, int64_t fall);
 int     fw_chain_dn_end(int *delay);
+int     fw_chain_up_tie_down(void);
+int     fw_chain_dn_tie_down(void);
 
 #ifdef __cplusplus
 }
