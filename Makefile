@@ -273,8 +273,8 @@ test:
 	@dv/bin/regress $(REGRESS_ARGS) --out $(TEST_OUT) $(if $(ONLY),--only $(ONLY)) \
 	  --metrics $(TEST_OUT)/metrics.txt --known dv/tests/known_issues.list
 
-# Outside CI: many seeds of the chain tests nearest the 250 ps target, and the
-# worst frame-start error of each test
+# Outside CI: many seeds of the chain tests nearest the 250 ps target, the
+# worst frame-start error of each test and its mean residual per hop
 SWEEP_OUT    ?= build/sweep
 SWEEP_SEEDS  ?= 100
 SWEEP_TESTS  ?= chain8_asym chain8_asym_neg chain_wrap
@@ -290,11 +290,7 @@ sweep:
 	  --sim '$(SIM_RUN)' --param '$(SIM_PARAM)' --build-error '$(SIM_BUILD_ERROR)' \
 	  --jobs $(JOBS) --timeout $(RUN_TIMEOUT) --out $(SWEEP_OUT) \
 	  --metrics $(SWEEP_OUT)/metrics.txt --known dv/tests/known_issues.list || status=1; \
-	awk '{ split($$5, pair, "="); ps = pair[2] + 0; runs[$$3]++; \
-	       if (!($$3 in worst) || ps > worst[$$3]) { worst[$$3] = ps; seed[$$3] = $$4 } \
-	       if (ps > 250.0) { over[$$3]++; print "OVER     " $$3 " seed=" $$4 " " ps " ps" } } \
-	     END { for (test in worst) printf "WORST    %s %.1f ps (seed %s), %d of %d seeds over 250 ps\n", \
-	             test, worst[test], seed[test], over[test], runs[test] }' $(SWEEP_OUT)/metrics.txt; \
+	dv/bin/sweep_summary $(SWEEP_OUT)/metrics.txt || status=1; \
 	exit $$status
 
 elab:
