@@ -42,11 +42,11 @@ regression lists (bench, test).
          write to profile 5 in c + 1 is accepted and an                 COMMIT until swap or failure
          unchecked IDLE of 2 ticks goes active
    R-8   Jitter of 30 ps against a 208 ps bin makes a swept    High     Both edges of every probe timed (128 samples)  chain chain8_asym,
-         reading flip between two bins (59 ps rms). With 64             and a centred sub-tap dither; worst case       chain chain8, chain4
+         reading flip between two bins (59 ps rms). With 64             and a paired sub-tap dither; worst case        chain chain8, chain4
          single-edge samples the 8-device worst case is 257             about 236 ps
          ps, over the 250 ps target
-   R-9   Samples in eighths summed and shifted right by six    High     Samples in 1/512 cycle, rounded mean           csync csync_exact, csync_estimate, csync_wrap
-         give a truncated mean in 208 ps steps, losing up to            (sum + 64) >> 7, PHI in 1/512, D in 1/1024
+   R-9   Samples in eighths summed and shifted right by six    High     Samples in 1/512 cycle, mean rounded with ties csync csync_exact, csync_estimate, csync_wrap,
+         give a truncated mean in 208 ps steps, losing up to            to even, PHI in 1/512, D in 1/1024             csync_ties
          26 ps per hop
    R-10  TX released with WAKE_LAT 300 and HOLD_MIN 50, and    High     A request rises only after the synchronized    top pwr_slow_ack
          re-requested while a slow controller still holds the           acknowledge has fallen; the release gap

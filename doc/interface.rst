@@ -1051,12 +1051,19 @@ relative to g_R (R0(i) on the master). Probe j is numbered 0 to 63.
    ============================== ============================== ===================
 
 In probe slot j the probe is launched with sweep s = j mod 8 taps and
-rounding offset rho = 2 x floor(j / 8) + 1 (9.2). The sweep steps the probe
-through the eight 1/64-cycle taps of one sampler bin, and the offset dithers
-the rounding of the launch over the centred sub-tap steps (i + 1/2)/8 of a
-tap, i = floor(j / 8), so the mean launch over the round carries no rounding
-bias. Every (s, i) pair is used exactly once in a round. Both edges of every
+rounding offset rho (9.2). With i = floor(j / 8), rho is 2i + 1 for even i
+and 2i for odd i, which gives the offsets 1, 2, 5, 6, 9, 10, 13 and 14. The
+sweep steps the probe through the eight 1/64-cycle taps of one sampler bin,
+and the offset dithers the rounding of the launch over eight sub-tap steps.
+Every (s, i) pair is used exactly once in a round. Both edges of every
 probe are timed, so a round gives 128 samples on each side of a device.
+
+Over a round the launches average to the aimed instant 1024g + 2 x PHI - D
+exactly when 2 x PHI - D is even. When it is odd, eight offsets cannot
+average to it, and the mean launch lies 1/1024 cycle early for
+(2 x PHI - D) mod 4 = 1 and 1/1024 cycle late for (2 x PHI - D) mod 4 = 3.
+The error has zero mean over the hops of a chain. Note that odd offsets
+alone (2i + 1 for every i) would put every odd value 1/1024 cycle late.
 
 A slave asserts ``o_up_echo_en`` from cycle v + 4 after its ROUND (9.3)
 through cycle g_R + 2112, or until the round is aborted. A master with LAST
@@ -1106,9 +1113,14 @@ as signed values in 1/512 cycle. Because they are measured from a fixed
 slot position rather than wrapped into one cycle, readings that fall on both
 sides of a clock edge average correctly. Then
 
-  PHI = ((sum of the 128 samples + 64) >> 7) mod 512
+  PHI = R(sum of the 128 samples) mod 512
 
-where >> is an arithmetic shift (floor division by 128).
+where R(x) is x/128 rounded to the nearest integer, with a tie (x mod 128
+= 64) going to the even integer. Every reading is the centre of a sampler
+bin and the sweep uses every tap equally often, so the samples of a round
+always add up to a multiple of 64 on either side. A tie therefore occurs in
+about half the rounds, and rounding it up would put every hop 1/2048 cycle
+late on average.
 
 The downstream side (master and slave, not LAST) forms D. The probe of slot j
 is launched at local time 8Q(j) (9.2). An echo PROBE belongs to slot j when
@@ -1119,10 +1131,10 @@ within 12 cycles of the launch. Its samples are
 
   t_fall = E'_fall - 1024 - 8Q(j) - 128
 
-and D = (sum of the 128 samples + 64) >> 7, with a negative result taken
-as 0. The samples are in 1/512 cycle and D is kept in 1/1024 cycle, so D is
-(mean round trip - PHY_LOOP) / 2 and the halving is exact. The echo window
-bounds D below 6144.
+and D = R(sum of the 128 samples), with a negative result taken as 0. The
+samples are in 1/512 cycle and D is kept in 1/1024 cycle, so D is (mean
+round trip - PHY_LOOP) / 2 and the halving is exact. The echo window bounds
+D below 6144.
 
 A side fails the round on any of the following, and sets its error flag:
 
@@ -1163,8 +1175,9 @@ instant g_A = T0 + 32k. From the rising edge reading E of the FS it takes
 
 which is the master-grid instant nearest to the reading. Without LAST it
 forwards FS for the instant g_A + 32 at device k + 1. The local frame start
-is the instant 512(g_A + FS_LATENCY - 32k) + PHI, rounded to 1/64 cycle. With
-p = floor((PHI + 4) / 8), from 0 to 64:
+is the instant 512(g_A + FS_LATENCY - 32k) + PHI, rounded to 1/64 cycle. Let
+p be PHI/8 rounded to the nearest integer, from 0 to 64, with a tie (PHI mod
+8 = 4) going to the even integer. Then:
 
 * ``o_fs_strobe`` is high in cycle S = g_A + FS_LATENCY - 32k + floor(p / 64);
 * ``o_fs_code`` = p mod 64 in that cycle.
@@ -1185,8 +1198,30 @@ raises CSYNC_ERROR. A PROBE outside a round is ignored without an error.
 With the chain conditions of the chain model (hop delays of 0.5 ns to 6 ns,
 30 ps rms jitter on every edge, up to 50 ps forward-to-return asymmetry),
 after ROUNDS >= N rounds every device starts its frame within 250 ps of the
-master. The error of device k is half the asymmetry of each hop above it,
-plus the estimation noise of those hops and the rounding of its own code.
+master. The frame-start error of device k has the parts listed in the
+following table, where a_h is the return delay minus the forward delay of
+hop h.
+
+.. table:: Frame-start error of device k
+
+   ============= ==================================== ====================================
+   Part          Size                                 Cause
+   ============= ==================================== ====================================
+   Asymmetry     -(a_0 + ... + a_(k-1)) / 2           D is the mean of the two directions
+                                                      of a hop, not its forward delay
+   Hop noise     about 7 ps rms per hop above k,      Jitter and sampler bins in the last
+                 adding to 18 ps rms at k = 7         round of every hop above k
+   Code          within 1/128 cycle (13 ps),          1/64-cycle step of ``o_fs_code``
+                 7.5 ps rms
+   ============= ==================================== ====================================
+
+The asymmetry part is inherent in a round-trip measurement. Each hop
+launches a_h/2 early for positive and late for negative asymmetry, and every
+device below it inherits the shift. With 50 ps on every hop of an
+eight-device chain it is 175 ps at device 7. The rounding of PHI, D, the
+probe launches and the code has no mean error (9.4 to 9.6), so the other
+parts have zero mean and the error is the same for either sign of the
+asymmetry, mirrored about zero.
 
 9.7 Status
 ----------

@@ -144,6 +144,9 @@ and code. The tests of ``csync.list`` are listed in the following table.
    csync_long_pulse     Pulse longer than any symbol
    csync_fs_round       Frame start in the middle of a round aborts it
    csync_phi_edge       PHI just below a whole cycle
+   csync_ties           PHI, D and the code half-way between two steps, each
+                        rounded down to the even step, and probe launches with
+                        2 x PHI - D = 1 mod 4, rounds repeated until each is met
    csync_gated          Round clock gated outside rounds
    csync_master         Master requests, overrun, rounds and FS launches
    csync_master_hold    Master holding a frame request until the round ends
@@ -181,6 +184,8 @@ every device's frame start lands within 250 ps of the master's. The tests of
    chain8_asym_neg      Eight devices with -50 ps asymmetry on every hop
    chain8_asym_rand     Eight devices with a random sign and size of asymmetry,
                         up to 50 ps, on each hop
+   chain8_sym           Eight devices with symmetric hops, so that the error has
+                        no asymmetry part
    chain_stuck          A hop's down wire stuck high mid-round and released,
                         errors on the device behind it, clean rounds and frames
                         after the release
@@ -195,6 +200,13 @@ every device's frame start lands within 250 ps of the master's. The tests of
 
 ``make sweep``, outside CI, runs 100 seeds each of chain8_asym,
 chain8_asym_neg and chain_wrap and prints the worst frame-start error of each.
+Every chain run also reports its residual per hop, the frame-start error
+beyond the asymmetry part fitted as a straight line through the master
+against the device position. The sweep prints the mean residual of each test
+with its standard error, and fails a test whose mean exceeds 0.5 ps per hop
+and four standard errors. Over 100 seeds the standard error is about
+0.15 ps, so a bias of 1 ps per hop is caught.
+``SWEEP_TESTS=chain8_sym`` gives the same figures for symmetric hops.
 
 2.4 Known Issues
 ----------------
