@@ -94,6 +94,14 @@ BENCH_C_chain   := dv/model/fw_chain_model.c
 BENCH_C_rlc     := dv/model/fw_rlc_model.c
 BENCH_C_rlc_int := dv/model/fw_rlc_model.c
 
+# Modules that a list line marked random starts from random values
+BENCH_DUT_top      := fw_rcs_top
+BENCH_DUT_csync    := fw_csync
+BENCH_DUT_chain    := fw_rcs_top
+BENCH_DUT_rlc      := fw_rlc_top
+BENCH_DUT_rlc_conv := fw_rlc_top
+BENCH_DUT_rlc_int  := fw_rcs_top fw_rlc_top
+
 # The proved properties also run in the top-level and the engine's simulations
 BENCH_F_top      := -f dv/formal_binds.f
 BENCH_F_rlc      := -f dv/rlc_formal_binds.f
@@ -109,7 +117,9 @@ REGRESS_ARGS  = $(foreach b,$(BENCHES),--bench $(b) $(BENCH_TOP_$(b)) \
                   dv/tests/$(b).list '$(call bench_sources,$(b))') \
                 $(foreach b,$(BUILDS),--build $(b) '$(PARAMS_$(b))') \
                 $(bench_builds) \
+                $(foreach b,$(BENCHES),--dut $(b) '$(BENCH_DUT_$(b))') \
                 --sim '$(SIM_RUN)' --param '$(SIM_PARAM)' \
+                --random '$(SIM_RANDOM)' --random-module '$(SIM_RANDOM_MODULE)' \
                 --build-error '$(SIM_BUILD_ERROR)' \
                 --jobs $(JOBS) --timeout $(RUN_TIMEOUT)
 
@@ -268,6 +278,7 @@ lint:
 	$(summary)
 
 # make test BENCHES=csync TEST_OUT=build/mine ONLY="csync large csync_wrap 1"
+# A fifth word in ONLY, random, starts the design from random values
 test:
 	@mkdir -p $(TEST_OUT)
 	@dv/bin/regress $(REGRESS_ARGS) --out $(TEST_OUT) $(if $(ONLY),--only $(ONLY)) \
