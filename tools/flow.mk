@@ -10,9 +10,17 @@ FLOW_TOOLS      = poppy gatesyn laypnr eqcheck
 
 # One thread each, because the regression runs many simulations side by side
 SIM_RUN         = poppy sim --threads 1 {sources} --top {top} {params} \
-                  --seed {seed} +TEST={test} +SEED={seed} --status {status}
+                  --seed {seed} {random} +TEST={test} +SEED={seed} \
+                  --status {status}
 SIM_PARAM       = -G {name}={value}
 SIM_BUILD_ERROR = ^refused
+
+# Random start of a list line marked random: {modules} holds one
+# SIM_RANDOM_MODULE for each module of the design under test. Only those
+# modules and everything below them run in two states, seeded by the line's
+# seed, while the testbench keeps X.
+SIM_RANDOM        = --two-state=random:{seed} {modules}
+SIM_RANDOM_MODULE = --two-state-module {module}
 
 # One run with a VCD of the design, arrays included: $(1) sources, options
 # and plusargs, $(2) top, $(3) seed. SIM_VCD_PARAM gives one NAME=VALUE.
