@@ -220,6 +220,7 @@ module tb_chain
   bit    deep_idle_test;
   bit    stuck_test;
   bit    stuck_late;
+  bit    reset_mid_test;
   bit    timestamps;
   int    errors = 0;
   real   worst_ps = 0.0;
@@ -314,6 +315,7 @@ module tb_chain
     deep_idle_test = 1'b0;
     stuck_test     = 1'b0;
     stuck_late     = 1'b0;
+    reset_mid_test = 1'b0;
     timestamps     = $test$plusargs("TIMESTAMPS");
 
     case (test_name)
@@ -347,6 +349,10 @@ module tb_chain
         devices    = 4;
         stuck_test = 1'b1;
         stuck_late = 1'b1;
+      end
+      "chain_reset_mid": begin
+        devices        = 4;
+        reset_mid_test = 1'b1;
       end
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
@@ -511,6 +517,34 @@ module tb_chain
     reg_write(0, REG_CTRL, 32'h1 << CTRL_ROUND);
     wait_rounds();
     check_estimates();
+  endtask
+
+  // Each device is released at a falling edge of its own clock, as at start
+  task automatic reset_chain();
+    for (int device = 0; device < devices; device++) begin
+      fork
+        automatic int index = device;
+        begin
+          @(posedge clk[index]);
+          rst_n[index] = 1'b0;
+          repeat (RESET_CYCLES) @(posedge clk[index]);
+          @(negedge clk[index]);
+          rst_n[index] = 1'b1;
+        end
+      join_none
+    end
+    wait fork;
+  endtask
+
+  // The APB queues are idle here, so no transfer is cut by the reset
+  task automatic reset_in_rounds();
+    int delay;
+    reg_write(0, REG_CTRL, 32'h1 << CTRL_ROUND);
+    delay = rng.range(16, rounds * fw_csync_pkg::ROUND_PERIOD);
+    $display("reset %0d cycles into the rounds", delay);
+    repeat (delay) @(posedge clk[0]);
+    reset_chain();
+    configure_chain();
   endtask
 
   // The master is high until its last round ends, by which time every
@@ -1028,6 +1062,7 @@ module tb_chain
     for (int device = 0; device < devices; device++) wait (rst_n[device]);
 
     configure_chain();
+    if (reset_mid_test) reset_in_rounds();
     run_rounds();
     if (stuck_test) run_stuck_rounds();
     run_frames();
