@@ -30,7 +30,8 @@ Every line of a test list (``dv/tests/top.list``, ``csync.list`` and
 ``chain.list``) names a test, a build and a seed. The builds are the large and
 small parameter sets of the Flatworm-RCS Interface Specification, section 1.1.
 The seed is passed as ``+SEED`` and sets every random choice of the test, so a
-line always replays the same run.
+line always replays the same run. A fourth word, ``random``, starts the design
+from random values instead of X (section 5).
 
 2 Tests
 =======
@@ -186,6 +187,9 @@ every device's frame start lands within 250 ps of the master's. The tests of
                         after the release
    chain_stuck_late     As chain_stuck, with the stuck error at the last cycle of
                         the round
+   chain_reset_mid      Four devices reset together at a random point of the
+                        measurement rounds, then configured again, with clean
+                        rounds and frames after it
    chain_wrap           Hop delays within one sampler bin of a whole cycle
    chain_phi_edge       PHI just below a whole cycle on a chained device
    chain_top4           Four large builds chained at the top level, with traffic
@@ -419,3 +423,113 @@ Five change a reset value or the width of a cast and cannot be seen at the
 ports; each was proved equivalent once with eqy by ``dv/mutants/equiv/prove``
 (not rerun by ``make mutants``). Two more reset-value mutants (6 and 10) are
 waived, because their proofs at the engine's top did not finish.
+
+5 Random Initial State
+======================
+
+5.1 Method
+----------
+
+The runs of section 2 and section 4 start the design from X. The simulator
+then resolves an unknown condition one way, so a register that relies on its
+start value can pass unseen, or fail only because of X pessimism. A line of a
+test list that carries the word ``random`` after its seed therefore starts the
+design under test from random two-state values, drawn from that seed. The
+testbench itself keeps four states and starts as in every other run, and the
+seed still sets every random choice of the test, so the line replays exactly.
+RAM macro models and flop memories inside the design start random too. The
+design's assertions and the bound properties are checked as in any run.
+
+The bench resets the design as usual. A random run passes only if the design
+reaches the same state through reset alone, whatever it held before, and
+behaves as the reference model expects from there. The modules that start
+random in each bench are listed in the following table. Every instance of a
+listed module is random, with its own values, together with everything below
+it.
+
+.. table:: Random-start modules
+
+   ========= =====================================
+   Bench     Modules
+   ========= =====================================
+   top       ``fw_rcs_top``
+   csync     ``fw_csync``
+   chain     ``fw_rcs_top`` (every device)
+   rlc       ``fw_rlc_top``
+   rlc_conv  ``fw_rlc_top``
+   rlc_int   ``fw_rcs_top`` and ``fw_rlc_top``
+   ========= =====================================
+
+The modules are given per bench in the ``Makefile`` (``BENCH_DUT_<bench>``).
+A random line of a bench that names no module, or a simulator command that
+cannot take the random start, is an error that fails the regression, so such
+a run never passes from X. One random line is replayed by
+``make test ONLY="top large reset_mid 63 random"``.
+
+A known issue (section 2.4) of a random run carries the word ``random`` after
+the seed, as in the test list, so the reason of a line must not begin with
+that word.
+
+Line and branch coverage (section 3.1) runs the random lines too. Verilator
+cannot confine the random start to one module, so there the whole model
+starts from random values (``+verilator+rand+reset+2`` with the line's seed),
+testbench included. Every bench sets the variables it reads before it reads
+them, so this changes only the design's start.
+
+5.2 Runs
+--------
+
+The random runs are short tests in both builds where the bench has them,
+with reset in mid-traffic in the sequencer, the chain and the engine. They are
+listed in the following table.
+
+.. table:: Random-start runs
+
+   ========= ==================== ====== ============
+   Bench     Test                 Build  Seeds
+   ========= ==================== ====== ============
+   top       smoke                large  61
+   top       smoke                small  62
+   top       reset_mid            large  63, 64
+   top       reset_mid            small  65
+   top       reset_each           large  66
+   top       reset_each           small  67
+   top       random               large  68
+   top       random               small  69
+   top       deep_idle            large  70
+   csync     csync_estimate       large  11, 12
+   csync     csync_estimate       small  13
+   csync     csync_master         large  14
+   csync     csync_master         small  15
+   csync     csync_stuck_reset    large  16
+   csync     csync_error_pair     large  17
+   csync     csync_gated          large  18
+   chain     chain2               large  11
+   chain     chain2               small  12
+   chain     chain4               large  13
+   chain     chain_reset_mid      large  14, 15, 16
+   rlc       smoke                large  61
+   rlc       smoke                small  62
+   rlc       reset_mid            large  63, 64
+   rlc       reset_mid            small  65
+   rlc       clear                large  66
+   rlc       clear                small  67
+   rlc       random               large  68
+   rlc       random               small  69
+   rlc_conv  rlc_conv_1m          small  11
+   rlc_conv  rlc_conv_2m          large  12, 13
+   rlc_int   rlc_int_conv         large  11, 12
+   rlc_int   rlc_int_b2b          large  13
+   ========= ==================== ====== ============
+
+The csync, rlc_conv and rlc_int benches have no test with reset in
+mid-traffic. The cascade synchronizer is reset in mid-round inside the
+chain, and each block of the integration bench has its own reset test.
+
+5.3 Results
+-----------
+
+All 39 random runs pass, as do the two runs of chain_reset_mid from X. They
+add about 100 s to ``make test`` on two parallel jobs. Before the lists were
+chosen, every line of the six lists was also run once from a random start
+with its own seed (273 runs), and all passed.
