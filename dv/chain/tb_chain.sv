@@ -78,6 +78,7 @@ module tb_chain
   longint                        apb_edge         [NUM_DEV];
   int                            apb_timeouts = 0;
   int                            idle_entries     [NUM_DEV] = '{default: 0};
+  bit                            reset_request = 1'b0;
   logic         [   NUM_DEV-1:0] irq_pins;
 
   for (genvar device = 0; device < NUM_DEV; device++) begin : g_dev
@@ -155,13 +156,19 @@ module tb_chain
       idle_seen <= deep_idle;
     end
 
-    // Reset is released at a falling edge, away from the sampling edge
+    // Reset is released at a falling edge, away from the sampling edge, at
+    // start and after each request of the test
     initial begin
       rst_n[device] = 1'b0;
       wait (u_link.running);
-      repeat (RESET_CYCLES) @(posedge clk[device]);
-      @(negedge clk[device]);
-      rst_n[device] = 1'b1;
+      forever begin
+        repeat (RESET_CYCLES) @(posedge clk[device]);
+        @(negedge clk[device]);
+        rst_n[device] = 1'b1;
+        wait (reset_request);
+        @(posedge clk[device]);
+        rst_n[device] = 1'b0;
+      end
     end
 
     // APB master, serving this device's queue
@@ -519,21 +526,15 @@ module tb_chain
     check_estimates();
   endtask
 
-  // Each device is released at a falling edge of its own clock, as at start
+  // The request is withdrawn once every device is in reset, before the first
+  // one is released. Devices outside the chain have no clock and stay in reset.
   task automatic reset_chain();
-    for (int device = 0; device < devices; device++) begin
-      fork
-        automatic int index = device;
-        begin
-          @(posedge clk[index]);
-          rst_n[index] = 1'b0;
-          repeat (RESET_CYCLES) @(posedge clk[index]);
-          @(negedge clk[index]);
-          rst_n[index] = 1'b1;
-        end
-      join_none
-    end
-    wait fork;
+    logic [NUM_DEV-1:0] used;
+    used          = (NUM_DEV'(1) << devices) - NUM_DEV'(1);
+    reset_request = 1'b1;
+    do @(posedge clk[0]); while ((rst_n & used) != '0);
+    reset_request = 1'b0;
+    do @(posedge clk[0]); while ((rst_n & used) != used);
   endtask
 
   // The APB queues are idle here, so no transfer is cut by the reset
