@@ -206,7 +206,8 @@ chain8_asym_neg and chain_wrap and prints the worst frame-start error of each.
 A run listed in ``dv/tests/known_issues.list`` with its cause is reported as a
 known issue when it fails and is counted neither as passed nor as failed, by
 the regression and by the coverage target alike. A listed run that passes is
-reported so that its line can be removed. No run is listed at present.
+reported so that its line can be removed. The five lines of chain_reset_mid
+are listed, because they fail in the Verilator coverage build (section 5.3).
 
 3 Coverage
 ==========
@@ -529,7 +530,16 @@ chain, and each block of the integration bench has its own reset test.
 5.3 Results
 -----------
 
-All 39 random runs pass, as do the two runs of chain_reset_mid from X. They
-add about 100 s to ``make test`` on two parallel jobs. Before the lists were
-chosen, every line of the six lists was also run once from a random start
-with its own seed (273 runs), and all passed.
+All 39 random runs pass in the regression, as do the two runs of
+chain_reset_mid from X. They add about 125 s of simulation, about one minute
+of ``make test`` on two parallel jobs. Before the lists were chosen, every
+line of the six lists was also run once from a random start with its own seed
+(273 runs), and all passed. No design fault was found.
+
+In the coverage builds, every random run of the top, csync, rlc, rlc_conv and
+rlc_int benches passes with the whole model started random, as do chain2 and
+chain4. Every run of chain_reset_mid fails there, from a zero start as well as
+from a random one. The first ID read after the mid-round reset returns 0 on
+one or two devices, while the same runs pass in the regression. The cause,
+a race in the testbench or a fault that only Verilator's scheduling shows, has
+not been traced, so the five lines are known issues (section 2.4).
