@@ -78,6 +78,7 @@ module tb_chain
   longint                        apb_edge         [NUM_DEV];
   int                            apb_timeouts = 0;
   int                            idle_entries     [NUM_DEV] = '{default: 0};
+  bit                            reset_request = 1'b0;
   logic         [   NUM_DEV-1:0] irq_pins;
 
   for (genvar device = 0; device < NUM_DEV; device++) begin : g_dev
@@ -155,13 +156,19 @@ module tb_chain
       idle_seen <= deep_idle;
     end
 
-    // Reset is released at a falling edge, away from the sampling edge
+    // Reset is released at a falling edge, away from the sampling edge, at
+    // start and after each request of the test
     initial begin
       rst_n[device] = 1'b0;
       wait (u_link.running);
-      repeat (RESET_CYCLES) @(posedge clk[device]);
-      @(negedge clk[device]);
-      rst_n[device] = 1'b1;
+      forever begin
+        repeat (RESET_CYCLES) @(posedge clk[device]);
+        @(negedge clk[device]);
+        rst_n[device] = 1'b1;
+        wait (reset_request);
+        @(posedge clk[device]);
+        rst_n[device] = 1'b0;
+      end
     end
 
     // APB master, serving this device's queue
@@ -220,6 +227,7 @@ module tb_chain
   bit    deep_idle_test;
   bit    stuck_test;
   bit    stuck_late;
+  bit    reset_mid_test;
   bit    timestamps;
   int    errors = 0;
   real   worst_ps = 0.0;
@@ -316,6 +324,7 @@ module tb_chain
     deep_idle_test = 1'b0;
     stuck_test     = 1'b0;
     stuck_late     = 1'b0;
+    reset_mid_test = 1'b0;
     timestamps     = $test$plusargs("TIMESTAMPS");
 
     case (test_name)
@@ -350,6 +359,10 @@ module tb_chain
         devices    = 4;
         stuck_test = 1'b1;
         stuck_late = 1'b1;
+      end
+      "chain_reset_mid": begin
+        devices        = 4;
+        reset_mid_test = 1'b1;
       end
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
@@ -519,6 +532,28 @@ module tb_chain
     reg_write(0, REG_CTRL, 32'h1 << CTRL_ROUND);
     wait_rounds();
     check_estimates();
+  endtask
+
+  // The request is withdrawn once every device is in reset, before the first
+  // one is released. Devices outside the chain have no clock and stay in reset.
+  task automatic reset_chain();
+    logic [NUM_DEV-1:0] used;
+    used          = (NUM_DEV'(1) << devices) - NUM_DEV'(1);
+    reset_request = 1'b1;
+    do @(posedge clk[0]); while ((rst_n & used) != '0);
+    reset_request = 1'b0;
+    do @(posedge clk[0]); while ((rst_n & used) != used);
+  endtask
+
+  // The APB queues are idle here, so no transfer is cut by the reset
+  task automatic reset_in_rounds();
+    int delay;
+    reg_write(0, REG_CTRL, 32'h1 << CTRL_ROUND);
+    delay = rng.range(16, rounds * fw_csync_pkg::ROUND_PERIOD);
+    $display("reset %0d cycles into the rounds", delay);
+    repeat (delay) @(posedge clk[0]);
+    reset_chain();
+    configure_chain();
   endtask
 
   // The master is high until its last round ends, by which time every
@@ -1040,6 +1075,7 @@ module tb_chain
     for (int device = 0; device < devices; device++) wait (rst_n[device]);
 
     configure_chain();
+    if (reset_mid_test) reset_in_rounds();
     run_rounds();
     if (stuck_test) run_stuck_rounds();
     run_frames();
