@@ -619,3 +619,168 @@ fixed), line coverage was 944 of 947 (99.7%), branch coverage 897 of 902
 (99.4%), and every cover point was hit. The five missed points all lie in the
 register unit. The Verilator build of the bench took 12 minutes or more on a
 shared machine, because all the tests form one coroutine.
+
+5.5 Scene Bench
+---------------
+
+The figures of merit of section 12 of the block's specification are measured
+in the scene testbench, ``tb_rim_scene``. Its scene model,
+``dv/model/fw_rim_scene.c``, draws every chirp from a seeded generator of its
+own (splitmix64 with Box-Muller), so that a seed always replays the same
+scene. It keeps every chirp with and without its bursts, and the
+interference alone, until the block's output of that chirp is complete. The
+bench writes every settings register with its reset value and MODE set to
+SUPPRESS, reads them back, commits them with APPLY and drives the chirps back
+to back at one vector a cycle. Each output sample of a scored chirp is also
+checked against the SUPPRESS rule applied to the input with the block's own
+masks.
+
+The scene is listed in the following table. Levels are rms values against
+the noise rms sigma. A burst's level is the rms of its sweep at the peak of
+its envelope.
+
+.. table:: Scene
+
+   ============ ================================================================
+   Part         Value
+   ============ ================================================================
+   Noise        White Gaussian, sigma 60 to 80 LSB, on every channel
+   Leakage      One tone at 20 to 40 dB, 1 to 3.5 cycles per 1,024 vectors
+   Tones        None, or 1 to 8 at 0 to 20 dB, 0.02 to 0.48 cycles a vector,
+                spaced at least 24 cycles per 1,024 vectors
+   Bursts       1 to 3 per interfered chirp, 20 to 100 vectors each, at least
+                8 vectors apart
+   Sweep        Linear, from 0.35 to 0.5 cycles a vector on one side of zero
+                to 0.35 to 0.5 on the other, as when another radar's chirp
+                crosses the receive band
+   Envelope     Raised-cosine rise and fall over a quarter of the burst each,
+                flat between
+   Channels     Own phase for every tone and burst, burst gain 0.7 to 1.0
+   Samples      Rounded to signed 16 bits, largest magnitude about 21,000
+   ============ ================================================================
+
+Noise, leakage and tones are drawn once for a segment of chirps, and only
+their phases change from chirp to chirp. Every segment starts with a reset,
+the settings and two burst-free chirps that are not scored, because with
+LEVEL_CARRY a step up of the high-passed signal between chirps would hold
+the level below the new signal (section 4.3 of the block's specification).
+
+The figures are formed as listed in the following table. The range spectrum
+is a Hann-windowed FFT of the whole chirp of 1,024 vectors, over bins 0 to
+512.
+
+.. table:: Figures as measured
+
+   ============== ================================================================
+   Figure         Measurement
+   ============== ================================================================
+   Detection      A burst counts on a channel when the peak of its own
+                  second-order difference is at least 15 dB above the rms of
+                  the channel's burst-free second-order differences. Its samples
+                  whose difference exceeds three times that rms are counted, and
+                  caught when the channel's mask bit is set
+   False masking  Vectors with any mask bit, over every vector of the burst-free
+                  chirps
+   Floor          Mean power of the bins at least 8 from every tone, the leakage
+                  tone and their images, output against the burst-free chirp
+                  passed through the block's masks and the taper of section 5.2,
+                  in chirps whose bursts are all 30 dB or more and cover at most
+                  10%; the worst chirp and channel is judged
+   Tones          Power of the 5 bins around each tone, output against the same
+                  reference, the worst judged
+   Tone loss      The same tone power, burst-free chirp without suppression
+                  against the output, where the bursts cover at most 5%
+   Control        Floor without suppression against the reference floor, both
+                  summed over the scored chirps
+   ============== ================================================================
+
+The tests of ``dv/tests/rim_scene.list`` are listed in the following table.
+The large build is judged on every target. The small build runs the
+detection, false-masking and throughput tests.
+
+.. table:: Scene tests
+
+   ============== ================================================================
+   Test           Run and target
+   ============== ================================================================
+   rim_detect     Chirps of 512 vectors with 1 to 3 bursts of 10 to 40 dB, in
+                  segments of 100 chirps without and with tones in turn, until
+                  each kind has 1,000 counted bursts; detection of 99% or more
+                  in each kind
+   rim_false_mask 1,024 burst-free chirps of 1,024 vectors without tones and as
+                  many with tones; at most 0.1% masked in each kind
+   rim_suppress   400 chirps of 1,024 vectors with 1 to 8 tones and bursts of 30
+                  to 40 dB covering at most 5% and 10% in turn; floor within
+                  3 dB, tones within 0.5 dB, tone loss at most 1.5 dB, control
+                  10 dB or more
+   rim_throughput 1,000 chirps of 256 to 767 vectors back to back; every vector
+                  out 126 cycles after it was presented, bit-exact against the
+                  reference model with its mask, tags and report, none lost
+   ============== ================================================================
+
+Findings IR-3 and IR-4 of the block's review are covered by rim_suppress, and
+by rim_detect with rim_false_mask, respectively. Settings other than the
+defaults can be given to the bench as plusargs (THR_MULT, VOTES, PRE, POST,
+LEVEL_SHIFT and TAPER) for sweeps outside the regression. They are never used
+by the test list.
+
+5.6 Scene Results
+-----------------
+
+The figures measured with the default settings are listed in the following
+table.
+
+.. table:: Figures with the default settings
+
+   ============== ===== ========================================== ===========
+   Figure         Build Measured                                   Target
+   ============== ===== ========================================== ===========
+   Detection      Large 99.97% without tones (1,051 bursts),       >= 99%
+                        99.83% with tones (1,096 bursts)
+   Detection      Small 98.19% without tones, 94.82% with tones    >= 99%
+   False masking  Large 0.097% without tones, 0 with tones         <= 0.1%
+   False masking  Small 0.018% without tones, 0 with tones         <= 0.1%
+   Floor          Large worst 19.5 dB, mean 1.9 dB, 345 of 1,600   <= 3 dB
+                        chirp channels above 3 dB
+   Tones          Large worst 9.6 dB, 861 of 8,200 above 0.5 dB    <= 0.5 dB
+   Tone loss      Large worst 3.2 dB, mean 0.3 dB                  <= 1.5 dB
+   Control        Large 3.7 dB                                     >= 10 dB
+   Throughput     Both  0 of 510,812 vectors lost                  0
+   ============== ===== ========================================== ===========
+
+The two misses are listed as known issues. In the suppression chirps, eight
+tones of up to 20 dB at high beat frequencies raise the level of the
+second-order differences so far that a 30 dB burst may not be detected at
+all. The leakage tone of up to 40 dB, zeroed with the masked samples, spreads
+over the reference spectrum and sets its mean floor. In the small build both
+channels must hit, which the default THR_MULT of 29 allows on too few
+samples of a burst.
+
+5.7 Integration Bench
+---------------------
+
+The integration testbench, ``tb_rim_int``, runs a large sequencer
+(``fw_rcs_top``) whose ADC window and strobe drive an ADC model in front of a
+large ``fw_rim_top`` with the default settings. Three profiles with their
+own ADC_START, ADC_COUNT (256, 512 and 384) and IDLE are played in turn, so
+that every chirp changes profile, in frames started by CTRL.START. Each strobe
+in a window takes the next sample of a new scene chirp. The sample goes to
+the block at the next strobe, or when the window closes, so that the first
+sample of a window carries the first tag and the last sample the last tag.
+
+The bench checks that every chirp reaches the block with the ADC_COUNT of its
+profile, that every vector leaves in the cycle given by the ready rule,
+bit-exact against the reference model with its mask, tags and report, that
+every chirp leaves, and that the sequencer counts no late event. The tests of
+``dv/tests/rim_int.list`` run in the large build and are listed in the
+following table.
+
+.. table:: Integration tests
+
+   ============ ======= ==========================================
+   Test         ADC_DIV Frames
+   ============ ======= ==========================================
+   rim_int_div1 1       4 frames of 36 chirps
+   rim_int_div2 2       3 frames of 30 chirps
+   rim_int_div3 3       3 frames of 24 chirps
+   ============ ======= ==========================================
