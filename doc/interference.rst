@@ -55,6 +55,8 @@ The constants of the block are listed in the following table.
    OUT_LAT       14    Cycles from the vector or close that makes a vector ready
                        to its output
    LAG           8     Vectors between a completed level block and its first use
+   STARVE        1024  Seen vectors without a clean one after which a channel's
+                       level is raised to the largest value
    APPLY_GAP     128   Accepted vectors between two settings changes taking effect
    ============= ===== ============================================================
 
@@ -237,6 +239,13 @@ For every vector n that it sees it takes the following steps, in this order.
    result, sum >> LEVEL_SHIFT, becomes pending, and the sum and count restart
    from zero.
 
+5. Channel c counts the seen vectors since its last clean vector, over
+   vectors n >= DIFF_ORDER of chirps in which it is enabled, and restarts
+   the count at a clean vector and at a LEVEL_INIT load. When the count
+   reaches STARVE (1,024) at vector n, the largest level 2^18 - 1 becomes a
+   pending result as in step 4, the block sum and count restart from zero,
+   and so does the count.
+
 So vector k + LAG of the seen sequence is the first to use a block completed
 at vector k, whether or not a chirp started in between, unless step 1 of a
 chirp without LEVEL_CARRY discarded it. A block has at least eight vectors,
@@ -244,10 +253,15 @@ so no second result is ever pending. A burst never raises its own threshold,
 because its vectors and the POST vectors after each detection are not clean.
 A partial block is discarded at every chirp start.
 
-Note that a chirp starting with a level far below its noise detects on most
-vectors, which are then not clean, so its level cannot rise. The reset value
-of LEVEL_INIT is the largest level for that reason: the first block after
-reset sees no hit and sets the level from the signal.
+A level far below the signal detects on most vectors, which are then not
+clean, so without step 5 the level could not rise again. This happens when
+the signal steps up between chirps with LEVEL_CARRY set, or when LEVEL_INIT
+is set too low. Step 5 ends it: after STARVE vectors without a clean one the
+channel takes the largest level, sees no hit, and sets its level from the
+signal with its next block. STARVE is far longer than any burst with its
+POST extension, so a burst never triggers it. The reset value of LEVEL_INIT
+is the largest level for the same reason: the first block after reset sees
+no hit and sets the level from the signal.
 
 4.4 Threshold and Hit
 ---------------------
@@ -557,7 +571,8 @@ detections, are listed in the following table for both builds.
    ===== ============================ ================== ====================
 
 A block of 256 vectors estimates the level with a relative error of about
-4.7% rms, which raises these rates by about a fifth. Tones raise the rms of
+4.7% rms. With two votes this raises the rates above by about half, and the
+false-masking test measures up to 0.097% in the large build (section 12). Tones raise the rms of
 the clean high-passed signal but not its tails, so the rates above are the
 worst case of a scene without bursts.
 
@@ -577,7 +592,9 @@ eight tones at up to 20 dB above the noise rms, and a leakage tone at up to
 bursts of 20 to 100 vectors, each a linear FM sweep under a smooth envelope
 at 10 to 40 dB above the noise rms, on every channel with a gain and phase of
 its own. The rms of a channel's clean high-passed signal is that of
-second-order differences of the chirp without its bursts.
+second-order differences of the chirp without its bursts. Burst levels in
+the figures below are stated against that rms, tones included, so that a
+burst is measured against the signal in which the detector must find it.
 
 12.2 Figures
 ------------
@@ -594,7 +611,8 @@ The figures and their targets are listed in the following table.
                   of samples with a burst high-passed magnitude above three times
                   that rms that are masked
    False masking  Share of masked vectors in chirps without bursts                     <= 0.1%
-   Floor          In chirps with bursts of 30 dB or more covering at most 10% of the   <= 3 dB
+   Floor          In chirps with bursts whose high-passed peak is 30 dB or more above  <= 3 dB
+                  the clean high-passed rms, covering at most 10% of the
                   chirp, the noise floor of the range spectrum (Hann window, bins at
                   least eight from any tone) against the same chirp without bursts
                   passed through the same mask and taper

@@ -46,6 +46,9 @@ package fw_rim_pkg;
   localparam int RIM_OUT_LAT        = 14;
   // Vectors between a completed level block and its first user
   localparam int RIM_LAG            = 8;
+  // Seen vectors without a clean one that raise a channel's level
+  localparam int RIM_STARVE         = 1024;
+  localparam int RIM_STARVE_W       = 11;
   // Accepted vectors between two settings changes taking effect
   localparam int RIM_APPLY_GAP      = 128;
   localparam int RIM_SHIFT_MIN      = 3;
