@@ -5,13 +5,14 @@
 module fw_rim_stream_props
   import fw_rim_pkg::*;
 #(
-  parameter int NUM_RX = RIM_MAX_RX,
-  parameter int DEPTH  = RIM_DEPTH,
-  parameter int DELAY  = RIM_DELAY,
-  parameter int ADDR_W = $clog2(DEPTH),
-  parameter int CNT_W  = ADDR_W + 1,
-  parameter int AGE_W  = $clog2(DELAY + 5),
-  parameter int GAP_W  = $clog2(RIM_APPLY_GAP) + 1,
+  parameter int NUM_RX     = RIM_MAX_RX,
+  parameter int DEPTH      = RIM_DEPTH,
+  parameter int DELAY      = RIM_DELAY,
+  parameter int APPLY_GAP  = RIM_APPLY_GAP,
+  parameter int ADDR_W     = $clog2(DEPTH),
+  parameter int CNT_W      = ADDR_W + 1,
+  parameter int AGE_W      = $clog2(DELAY + 5),
+  parameter int GAP_W      = $clog2(APPLY_GAP) + 1,
   parameter int OUT_TAGS_W = 2 * RIM_RPT_W + 4
 ) (
   input logic                              i_clk,
@@ -344,77 +345,11 @@ module fw_rim_stream_props
 
 endmodule
 
-// The proof runs the sample path at a reduced store size, and simulation the
-// whole block
-`ifdef FORMAL
-bind fw_rim_chain fw_rim_stream_props #(
-  .NUM_RX(NUM_RX),
-  .DEPTH (DEPTH),
-  .DELAY (DELAY)
-) u_stream_props (
-  .i_clk          (i_clk),
-  .i_rst_n        (i_rst_n),
-  .i_smp_valid    (i_smp_valid),
-  .i_smp_first    (i_smp_first),
-  .i_smp_last     (i_smp_last),
-  .i_smp_data     (i_smp_data),
-  .o_smp_valid    (o_smp_valid),
-  .o_smp_first    (o_smp_first),
-  .o_smp_last     (o_smp_last),
-  .o_smp_data     (o_smp_data),
-  .o_rpt_valid    (o_rpt_valid),
-  .o_rpt_tag_error(o_rpt_tag_error),
-  .take           (take),
-  .active         (active),
-  .in_vec         (in_vec),
-  .in_data        (in_data),
-  .launch         (launch),
-  .rd_data        (rd_data),
-  .mask_info      (mask_info),
-  .in_valid_r     (u_in.in_valid_r),
-  .in_first_r     (u_in.in_first_r),
-  .in_last_r      (u_in.in_last_r),
-  .in_data_r      (u_in.in_data_r),
-  .in_open_r      (u_in.open_r),
-  .in_ptr_r       (u_in.wr_ptr_r),
-  .in_gap_r       (u_in.gap_r),
-  .in_sel_r       (u_in.sel_r),
-  .in_accept      (u_in.accept),
-  .det_1_r        (u_detect.s1_vec_r),
-  .det_2_r        (u_detect.s2_vec_r),
-  .det_3_r        (det_vec),
-  .follow_r       (u_store.u_store_props.follow_r),
-  .start_follow   (u_store.u_store_props.start_follow),
-  .follow_launch  (u_store.u_store_props.follow_launch),
-  .read_phase_r   (u_store.u_store_props.read_phase_r),
-  .slot_r         (u_store.u_store_props.slot_r),
-  .data_r         (u_store.u_store_props.data_r),
-  .first_r        (u_store.u_store_props.first_r),
-  .sel_r          (u_store.u_store_props.sel_r),
-  .last_r         (u_store.u_store_props.last_r),
-  .tag_r          (u_store.u_store_props.tag_r),
-  .close_age_r    (u_store.u_store_props.close_age_r),
-  .write_slot_r   (u_store.u_store_props.write_slot_r),
-  .write_open_r   (u_store.u_store_props.write_open_r),
-  .vec_1_r        (u_store.u_store_props.vec_1_r),
-  .vec_2_r        (u_store.u_store_props.vec_2_r),
-  .vec_3_r        (u_store.u_store_props.vec_3_r),
-  .mask_valid     ({u_mask.s4_valid_r, u_mask.s3_valid_r, u_mask.s2_valid_r, u_mask.s1_valid_r}),
-  .mask_first     ({u_mask.s4_first_r, u_mask.s3_first_r, u_mask.s2_first_r, u_mask.s1_first_r}),
-  .mask_last      ({u_mask.s4_last_r, u_mask.s3_last_r, u_mask.s2_last_r, u_mask.s1_last_r}),
-  .mask_tag       ({u_mask.s4_tag_r, u_mask.s3_tag_r, u_mask.s2_tag_r, u_mask.s1_tag_r}),
-  .mask_sel       ({u_mask.s4_sel_r, u_mask.s3_sel_r, u_mask.s2_sel_r, u_mask.s1_sel_r}),
-  .out_valid      ({u_out.s2_valid_r, u_out.s1_valid_r}),
-  .out_tags       ({u_out.s2_tags_r, u_out.s1_tags_r}),
-  .out_sample     ({u_out.s2_sample_r, u_out.s1_sample_r}),
-  .out_zero       ({u_out.s2_zero_r, u_out.s1_zero_r}),
-  .out_taper      ({u_out.s2_taper_r, u_out.s1_taper_r})
-);
-`else
 bind fw_rim_top fw_rim_stream_props #(
-  .NUM_RX(NUM_RX),
-  .DEPTH (RIM_DEPTH),
-  .DELAY (RIM_DELAY)
+  .NUM_RX   (NUM_RX),
+  .DEPTH    (DEPTH),
+  .DELAY    (DELAY),
+  .APPLY_GAP(APPLY_GAP)
 ) u_stream_props (
   .i_clk          (i_clk),
   .i_rst_n        (i_rst_n),
@@ -474,4 +409,3 @@ bind fw_rim_top fw_rim_stream_props #(
   .out_zero       ({u_out.s2_zero_r, u_out.s1_zero_r}),
   .out_taper      ({u_out.s2_taper_r, u_out.s1_taper_r})
 );
-`endif
