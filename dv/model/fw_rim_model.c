@@ -21,6 +21,7 @@
 #define LAG            ((int)FW_RIM_LAG)
 #define APPLY_GAP      ((long long)FW_RIM_APPLY_GAP)
 #define QUIET          16
+#define STARVE         1024
 #define MAX_EVENTS     512
 #define MSG_RING       256
 #define MSG_LEN        320
@@ -152,6 +153,7 @@ static struct {
   uint32_t  result[MAX_RX];
   long long result_at[MAX_RX];
   int       last_det[MAX_RX];
+  int       starve[MAX_RX];
   long long seen;
   int       seen_any;
 
@@ -184,6 +186,7 @@ static struct {
   long long saturated;
   long long heavy;
   long long clips;
+  long long starves;
 
   int       weight[33][33];
 
@@ -435,6 +438,7 @@ static unsigned detect(chirp_t *chirp, int n) {
       for (int c = 0; c < MAX_RX; c++) {
         m.level[c]        = cfg->init;
         m.result_valid[c] = 0;
+        m.starve[c]       = 0;
       }
       m.level_loads++;
     }
@@ -475,21 +479,35 @@ static unsigned detect(chirp_t *chirp, int n) {
     dets = hits;
   }
 
+  /* steps 4 and 5: clean vectors fill the block, and a channel starved of
+     them for STARVE counted vectors takes the largest level */
   for (int c = 0; c < m.nrx; c++) {
     int enabled = (cfg->en >> c) & 1;
     if ((dets >> c) & 1) {
       m.last_det[c] = n;
       m.detections++;
     }
-    if (!enabled || n < cfg->order || m.last_det[c] >= n - cfg->post) continue;
-    m.block_sum[c] += h[c];
-    m.block_count[c]++;
-    if (m.block_count[c] == (1 << cfg->shift)) {
-      m.result[c]       = (uint32_t)(m.block_sum[c] >> cfg->shift);
+    if (!enabled || n < cfg->order) continue;
+    if (m.last_det[c] < n - cfg->post) {
+      m.starve[c] = 0;
+      m.block_sum[c] += h[c];
+      m.block_count[c]++;
+      if (m.block_count[c] == (1 << cfg->shift)) {
+        m.result[c]       = (uint32_t)(m.block_sum[c] >> cfg->shift);
+        m.result_valid[c] = 1;
+        m.result_at[c]    = k;
+        m.block_sum[c]    = 0;
+        m.block_count[c]  = 0;
+      }
+    } else if (++m.starve[c] == STARVE) {
+      m.result[c]       = LEVEL_MASK;
       m.result_valid[c] = 1;
       m.result_at[c]    = k;
       m.block_sum[c]    = 0;
       m.block_count[c]  = 0;
+      m.starve[c]       = 0;
+      m.starves++;
+      trace("channel %d starved at vector %d", c, n);
     }
   }
   return dets;
@@ -568,6 +586,7 @@ void fw_rim_model_reset(void) {
     m.block_count[c]  = 0;
     m.result_valid[c] = 0;
     m.last_det[c]     = -1000000;
+    m.starve[c]       = 0;
   }
   m.seen           = 0;
   m.seen_any       = 0;
@@ -865,6 +884,7 @@ long long fw_rim_model_info(int what) {
     case FW_RIM_INFO_OPEN_LENGTH: return m.open ? m.open->n : 0;
     case FW_RIM_INFO_APPLY_DUE:   return m.apply_due;
     case FW_RIM_INFO_APPLY_IGNORED: return m.applies_ignored;
+    case FW_RIM_INFO_STARVES:     return m.starves;
     default:                      return -1;
   }
 }

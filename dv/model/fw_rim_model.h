@@ -44,6 +44,7 @@ extern "C" {
 #define FW_RIM_INFO_OPEN_LENGTH 23
 #define FW_RIM_INFO_APPLY_DUE   24
 #define FW_RIM_INFO_APPLY_IGNORED 25
+#define FW_RIM_INFO_STARVES     26
 
 void         fw_rim_model_init(int num_rx);
 void         fw_rim_model_trace(int on);

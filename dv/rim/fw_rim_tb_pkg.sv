@@ -90,6 +90,7 @@ package fw_rim_tb_pkg;
   localparam int INFO_OPEN_LENGTH = 23;
   localparam int INFO_APPLY_DUE = 24;
   localparam int INFO_APPLY_IGNORED = 25;
+  localparam int INFO_STARVES = 26;
 
   // ==========================================================================
   // Register map (fw_rim_regs.h)

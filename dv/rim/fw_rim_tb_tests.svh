@@ -531,6 +531,30 @@ task automatic test_levels();
   check_regs();
 endtask
 
+// A level far below the signal, from a low LEVEL_INIT or a step up of the
+// signal between chirps with LEVEL_CARRY set, taken back to the largest level
+// after STARVE seen vectors without a clean one
+task automatic test_starve();
+  settings_s s;
+  for (int r = 0; r < 4; r++) begin
+    s       = random_settings(r % 2 == 0 ? MODE_DETECT : MODE_SUPPRESS, 20);
+    s.carry = r != 3;
+    s.init  = r < 2 ? rnd_range(0, 20) : 32'h3FFFF;
+    s.post  = rnd_range(0, 20);
+    s.clip  = 0;
+    settle_settings(s);
+    spacing = r % 2 == 0 ? SPACE_DENSE : SPACE_RANDOM;
+    for (int i = 0; i < 5; i++) begin
+      if (r == 2 && i == 2)
+        for (int c = 0; c < MAX_RX; c++) scene_sigma[c] = scene_sigma[c] * 20 + 200;
+      add_chirp(int'(rnd_range(r == 3 ? 1100 : 200, 1500)), random_chirp_gap(50), random_bursts());
+      wait_drained();
+      check_quiet();
+    end
+  end
+  check_regs();
+endtask
+
 // ============================================================================
 // Saturation
 // ============================================================================
@@ -762,6 +786,7 @@ task automatic run_test(input string name);
     "status":        test_status();
     "votes":         test_votes();
     "levels":        test_levels();
+    "starve":        test_starve();
     "saturation":    test_saturation();
     "irq":           test_irq();
     "reset_mid":     test_reset_mid();

@@ -183,9 +183,9 @@ module tb_rim
     end
     $display("METRIC rim_stream in=%0d out=%0d chirps=%0d max_latency=%0d max_drain=%0d",
              in_count, out_count, info(INFO_CHIRPS), max_latency, max_drain);
-    $display("METRIC rim_events masked=%0d bursts=%0d detections=%0d tapered=%0d clips=%0d heavy=%0d saturated=%0d",
+    $display("METRIC rim_events masked=%0d bursts=%0d detections=%0d tapered=%0d clips=%0d heavy=%0d saturated=%0d starved=%0d",
              info(INFO_MASKED), info(INFO_BURSTS), info(INFO_DETECTIONS), info(INFO_TAPERED),
-             info(INFO_CLIPS), info(INFO_HEAVY), info(INFO_SATURATED));
+             info(INFO_CLIPS), info(INFO_HEAVY), info(INFO_SATURATED), info(INFO_STARVES));
     $display("METRIC rim_control changes=%0d refused=%0d pending_refusals=%0d applies_ignored=%0d tag_errors=%0d strays=%0d level_loads=%0d",
              info(INFO_CHANGES), info(INFO_REFUSED), refusals_pending, info(INFO_APPLY_IGNORED),
              info(INFO_TAG_ERRORS), info(INFO_STRAYS), info(INFO_LEVEL_LOADS));
