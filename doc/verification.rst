@@ -516,6 +516,9 @@ both builds.
                  channel, no channel enabled
    levels        LEVEL at idle after every chirp, with LEVEL_CARRY on and off,
                  LEVEL_SHIFT 3 to 10 and BYPASS chirps in between
+   starve        A low LEVEL_INIT and a step up of the signal under
+                 LEVEL_CARRY, the level taken back to the largest value after
+                 STARVE vectors without a clean one, LEVEL at idle
    saturation    A chirp of 132,000 vectors masked on every other vector,
                  MASKED and BURSTS saturated, HEAVY and the counters
    irq           Interrupt enables, W1C and counter clears placed in the
@@ -525,7 +528,7 @@ both builds.
    random        Everything above at random, with resets
    ============= ================================================================
 
-The seeds are fixed in the list, which holds 42 runs per build. The whole
+The seeds are fixed in the list, which holds 43 runs per build. The whole
 list takes about two minutes of CPU time per build with the simulator, and
 no run takes more than 6 seconds.
 
