@@ -60,6 +60,7 @@ module fw_rim_detect
   rim_vec_t                         s1_vec_r;
   logic                             s1_seen_r;
   logic                             s1_short_r;
+  logic                             s1_load_r;
   logic [SEQ_W-1:0]                 s1_seq_r;
   logic                             s1_diff2_r;
   logic [RIM_CLIP_W-1:0]            s1_clip_level_r;
@@ -67,6 +68,7 @@ module fw_rim_detect
   rim_vec_t                         s2_vec_r;
   logic                             s2_seen_r;
   logic                             s2_short_r;
+  logic                             s2_load_r;
   logic [SEQ_W-1:0]                 s2_seq_r;
   logic [NUM_RX-1:0]                s2_enable_r;
   logic                             s2_joint_r;
@@ -81,6 +83,7 @@ module fw_rim_detect
   logic [NUM_RX-1:0]                s3_det_r;
   logic                             s3_seen_r;
   logic                             s3_short_r;
+  logic                             s3_load_r;
   logic [SEQ_W-1:0]                 s3_seq_r;
 
   // ==========================================================================
@@ -127,11 +130,13 @@ module fw_rim_detect
       s1_vec_r   <= '0;
       s1_seen_r  <= 1'b0;
       s1_short_r <= 1'b0;
+      s1_load_r  <= 1'b0;
       s1_seq_r   <= '0;
     end else begin
       s1_vec_r   <= i_vec;
       s1_seen_r  <= seen1;
       s1_short_r <= short1;
+      s1_load_r  <= load_init;
       s1_seq_r   <= seq_r;
     end
   end
@@ -152,11 +157,13 @@ module fw_rim_detect
       s2_vec_r   <= '0;
       s2_seen_r  <= 1'b0;
       s2_short_r <= 1'b0;
+      s2_load_r  <= 1'b0;
       s2_seq_r   <= '0;
     end else begin
       s2_vec_r   <= s1_vec_r;
       s2_seen_r  <= s1_seen_r;
       s2_short_r <= s1_short_r;
+      s2_load_r  <= s1_load_r;
       s2_seq_r   <= s1_seq_r;
     end
   end
@@ -198,12 +205,14 @@ module fw_rim_detect
       s3_det_r   <= '0;
       s3_seen_r  <= 1'b0;
       s3_short_r <= 1'b0;
+      s3_load_r  <= 1'b0;
       s3_seq_r   <= '0;
     end else begin
       s3_vec_r   <= s2_vec_r;
       s3_det_r   <= det;
       s3_seen_r  <= s2_seen_r;
       s3_short_r <= s2_short_r;
+      s3_load_r  <= s2_load_r;
       s3_seq_r   <= s2_seq_r;
     end
   end
@@ -239,6 +248,7 @@ module fw_rim_detect
       .o_hit        (hit[c]),
       .i_blk_seen   (s3_seen_r),
       .i_blk_first  (s3_vec_r.first),
+      .i_blk_load   (s3_load_r),
       .i_blk_usable (cfg4.ch_en[c] && !s3_short_r),
       .i_blk_det    (s3_det_r[c]),
       .i_blk_post   (cfg4.post),

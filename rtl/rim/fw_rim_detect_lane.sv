@@ -33,6 +33,7 @@ module fw_rim_detect_lane
   // Clean test, stage 4
   input  logic                      i_blk_seen,
   input  logic                      i_blk_first,
+  input  logic                      i_blk_load,
   input  logic                      i_blk_usable,
   input  logic                      i_blk_det,
   input  logic [RIM_POST_W-1:0]     i_blk_post,
@@ -58,6 +59,9 @@ module fw_rim_detect_lane
   localparam logic [RUN_W-1:0]   RUN_NONE = {1'b1, {RIM_POST_W{1'b0}}};
 
   localparam logic [SEQ_W-1:0]   LAG_SEQ  = SEQ_W'(RIM_LAG);
+
+  localparam logic [RIM_STARVE_W-1:0] STARVE_LAST = RIM_STARVE_W'(RIM_STARVE - 1);
+  localparam logic [RIM_LEVEL_W-1:0]  LEVEL_MAX   = '1;
 
   // Carry-save add of three words
   function automatic logic [2*PROD_W-1:0] compress(input logic [PROD_W-1:0] a,
@@ -117,9 +121,12 @@ module fw_rim_detect_lane
   logic [RUN_W-1:0]        run_r;
   logic [RUN_W-1:0]        run_now;
   logic                    clean;
+  logic                    counted;
 
   logic                    s4_clean_r;
   logic                    s4_restart_r;
+  logic                    s4_counted_r;
+  logic                    s4_load_r;
   logic [RIM_H_W-1:0]      s4_h_r;
   logic [RIM_SHIFT_W-1:0]  s4_shift_r;
   logic [SEQ_W-1:0]        s4_seq_r;
@@ -130,6 +137,8 @@ module fw_rim_detect_lane
   logic [HIGH_W-1:0]       high_sum;
   logic [COUNT_W-1:0]      count_last;
   logic                    complete;
+  logic                    starve;
+  logic [RIM_STARVE_W-1:0] starve_r;
 
   logic [LOW_W-1:0]        sum_low_r;
   logic                    sum_carry_r;
@@ -142,9 +151,11 @@ module fw_rim_detect_lane
   logic [HIGH_W-1:0]       done_high_r;
   logic [RIM_SHIFT_W-1:0]  done_shift_r;
   logic [SEQ_W-1:0]        done_seq_r;
+  logic                    done_max_r;
 
   logic [RIM_SUM_W-1:0]    block_sum;
   logic [RIM_SUM_W-1:0]    block_mean;
+  logic [RIM_LEVEL_W-1:0]  block_result;
   logic                    unused_ok;
 
   // ==========================================================================
@@ -272,6 +283,7 @@ module fw_rim_detect_lane
   assign run_now = i_blk_first ? RUN_NONE : run_r;
   assign clean   = i_blk_seen && i_blk_usable && !i_blk_det &&
                    (run_now > RUN_W'(i_blk_post));
+  assign counted = i_blk_seen && i_blk_usable;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -291,9 +303,13 @@ module fw_rim_detect_lane
     if (!i_rst_n) begin
       s4_clean_r   <= 1'b0;
       s4_restart_r <= 1'b0;
+      s4_counted_r <= 1'b0;
+      s4_load_r    <= 1'b0;
     end else begin
       s4_clean_r   <= clean;
       s4_restart_r <= i_blk_seen && i_blk_first;
+      s4_counted_r <= counted;
+      s4_load_r    <= i_blk_seen && i_blk_load;
     end
   end
 
@@ -316,13 +332,17 @@ module fw_rim_detect_lane
   assign count_last = COUNT_W'((COUNT_W + 1)'(1) << s4_shift_r) - COUNT_W'(1);
   assign complete   = s4_clean_r && (count_r == count_last);
 
+  // A channel that has gone STARVE counted vectors without a clean one ends
+  // its block like a completed one, with the largest level as its result
+  assign starve     = s4_counted_r && !s4_clean_r && (starve_r == STARVE_LAST);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sum_low_r   <= '0;
       sum_carry_r <= 1'b0;
       sum_high_r  <= '0;
       count_r     <= '0;
-    end else if (s4_restart_r || complete) begin
+    end else if (s4_restart_r || complete || starve) begin
       sum_low_r   <= '0;
       sum_carry_r <= 1'b0;
       sum_high_r  <= '0;
@@ -335,21 +355,33 @@ module fw_rim_detect_lane
     end
   end
 
+  // Starve count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      done_r <= 1'b0;
-    end else begin
-      done_r <= complete;
+      starve_r <= '0;
+    end else if (s4_load_r || s4_clean_r || starve) begin
+      starve_r <= '0;
+    end else if (s4_counted_r) begin
+      starve_r <= starve_r + RIM_STARVE_W'(1);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (complete) begin
+    if (!i_rst_n) begin
+      done_r <= 1'b0;
+    end else begin
+      done_r <= complete || starve;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (complete || starve) begin
       done_low_r   <= low_sum[LOW_W-1:0];
       done_carry_r <= low_sum[LOW_W];
       done_high_r  <= high_sum;
       done_shift_r <= s4_shift_r;
       done_seq_r   <= s4_seq_r;
+      done_max_r   <= starve;
     end
   end
 
@@ -360,6 +392,8 @@ module fw_rim_detect_lane
   assign block_sum  = {done_high_r + HIGH_W'(done_carry_r), done_low_r};
   assign block_mean = block_sum >> done_shift_r;
 
+  assign block_result = done_max_r ? LEVEL_MAX : block_mean[RIM_LEVEL_W-1:0];
+
   // A result is never made while another is pending, because the earlier
   // one falls due before the next block can complete
   always_ff @(posedge i_clk) begin
@@ -369,7 +403,7 @@ module fw_rim_detect_lane
       pending_seq_r   <= '0;
     end else if (done_r) begin
       pending_r       <= 1'b1;
-      pending_level_r <= block_mean[RIM_LEVEL_W-1:0];
+      pending_level_r <= block_result;
       pending_seq_r   <= done_seq_r + LAG_SEQ;
     end else if (i_load_init || pending_due) begin
       pending_r       <= 1'b0;
@@ -405,6 +439,18 @@ module fw_rim_detect_lane
     s4_clean_r |-> (s4_shift_r >= RIM_SHIFT_W'(RIM_SHIFT_MIN)) &&
                    (s4_shift_r <= RIM_SHIFT_W'(RIM_SHIFT_MAX)))
   else $error("fw_rim_detect_lane: LEVEL_SHIFT outside its range");
+
+  a_starve_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    starve_r <= STARVE_LAST)
+  else $error("fw_rim_detect_lane: starve count past STARVE");
+
+  a_starve_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_r && done_max_r |=> pending_r && (pending_level_r == LEVEL_MAX))
+  else $error("fw_rim_detect_lane: starved channel without its pending result");
+
+  a_load_uncounted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s4_load_r |-> !s4_counted_r && s4_restart_r)
+  else $error("fw_rim_detect_lane: level load on a counted vector");
   // verilog_format: on
 `endif
 

@@ -97,6 +97,7 @@ module tb_rim_detect #(
   int              ref_pend_level [NUM_RX];
   int              ref_pend_at    [NUM_RX];
   int              ref_last_det   [NUM_RX];
+  int              ref_starve     [NUM_RX];
   int              ref_prev1      [NUM_RX];
   int              ref_prev2      [NUM_RX];
   logic            ref_seen_any;
@@ -110,6 +111,7 @@ module tb_rim_detect #(
   int              level_changes;
   int              takes;
   int              carried_loads;
+  int              starves;
 
   function automatic void fail(input string reason);
     errors++;
@@ -133,10 +135,11 @@ module tb_rim_detect #(
       ref_count[c]   = 0;
       ref_pending[c] = 1'b0;
       ref_last_det[c] = NONE;
+      ref_starve[c]   = 0;
     end
   endfunction
 
-  // Spec steps 1 to 4 for one accepted vector
+  // Spec steps 1 to 5 for one accepted vector
   function automatic logic [NUM_RX-1:0] ref_detect(input rim_settings_t cfg, input logic first,
                                                    input logic [DATA_W-1:0] data);
     logic [NUM_RX-1:0] hit;
@@ -176,6 +179,7 @@ module tb_rim_detect #(
         for (int c = 0; c < NUM_RX; c++) begin
           ref_level[c]   = int'(cfg.level_init);
           ref_pending[c] = 1'b0;
+          ref_starve[c]  = 0;
         end
       end else begin
         carried_loads++;
@@ -208,10 +212,13 @@ module tb_rim_detect #(
     if (!cfg.joint) result = hit;
     else if (votes >= need) result = cfg.ch_en[NUM_RX-1:0];
 
-    // Step 4
+    // Steps 4 and 5
     for (int c = 0; c < NUM_RX; c++) begin
+      logic counted;
+      counted = cfg.ch_en[c] && (ref_pos >= order);
       if (result[c]) ref_last_det[c] = ref_pos;
-      if (cfg.ch_en[c] && (ref_pos >= order) && (ref_last_det[c] < ref_pos - int'(cfg.post))) begin
+      if (counted && (ref_last_det[c] < ref_pos - int'(cfg.post))) begin
+        ref_starve[c] = 0;
         ref_sum[c] += h[c];
         ref_count[c]++;
         if (ref_count[c] == (1 << cfg.level_shift)) begin
@@ -220,6 +227,18 @@ module tb_rim_detect #(
           ref_pending[c]    = 1'b1;
           ref_sum[c]        = 0;
           ref_count[c]      = 0;
+        end
+      end else if (counted) begin
+        ref_starve[c]++;
+        if (ref_starve[c] == RIM_STARVE) begin
+          if (ref_pending[c]) fail($sformatf("reference: starve of channel %0d meets a result", c));
+          ref_pend_level[c] = (1 << RIM_LEVEL_W) - 1;
+          ref_pend_at[c]    = ref_seen;
+          ref_pending[c]    = 1'b1;
+          ref_sum[c]        = 0;
+          ref_count[c]      = 0;
+          ref_starve[c]     = 0;
+          starves++;
         end
       end
     end
@@ -237,6 +256,7 @@ module tb_rim_detect #(
   int           burst_left;
   int           burst_amp;
   int           idle_left;
+  int           loud_left;
 
   function automatic rim_settings_t random_settings();
     rim_settings_t s;
@@ -293,6 +313,15 @@ module tb_rim_detect #(
       chirp_left     = ($urandom_range(9) == 0) ? $urandom_range(3000, 1) : $urandom_range(400, 1);
       chirp_has_last = ($urandom_range(7) != 0);
       noise          = ($urandom_range(3) == 0) ? $urandom_range(4000) : $urandom_range(300);
+      // Now and then the noise steps up about 30 dB for a few long chirps,
+      // which starves channels whose level was carried from a quiet chirp
+      if (loud_left > 0) begin
+        loud_left--;
+        chirp_left = $urandom_range(1200, 500);
+        noise      = $urandom_range(9000, 7000);
+      end else if ($urandom_range(19) == 0) begin
+        loud_left = $urandom_range(3, 2);
+      end
       smp_first      = 1'b1;
     end
     if (burst_left > 0) burst_left--;
@@ -429,9 +458,11 @@ module tb_rim_detect #(
     level_changes = 0;
     takes         = 0;
     carried_loads = 0;
+    starves       = 0;
     chirp_left    = 0;
     burst_left    = 0;
     idle_left     = 0;
+    loud_left     = 0;
     noise         = 100;
     burst_amp     = 0;
     rst_n         = 1'b0;
@@ -451,6 +482,7 @@ module tb_rim_detect #(
         @(negedge clk);
         rst_n      = 1'b1;
         chirp_left = 0;
+        loud_left  = 0;
         drive_vector();
       end
     end
@@ -458,12 +490,13 @@ module tb_rim_detect #(
     smp_valid = 1'b0;
     repeat (10) @(negedge clk);
 
-    $display("vectors %0d, seen %0d, detections %0d, level changes %0d, takes %0d, carried %0d",
-             vectors, seen_vectors, detections, level_changes, takes, carried_loads);
+    $display("vectors %0d, seen %0d, detections %0d, level changes %0d, takes %0d, carried %0d, starved %0d",
+             vectors, seen_vectors, detections, level_changes, takes, carried_loads, starves);
     if (det_queue.size() != 0) fail("vectors left without a detection output");
     if (detections < 100) fail("too few detections");
     if (level_changes < 100) fail("too few level changes");
     if (takes < 10) fail("too few settings changes");
+    if (starves < 3) fail("too few starved channels");
     if (errors == 0) begin
       $display("RESULT PASS rim_detect");
       $finish;
