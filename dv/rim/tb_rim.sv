@@ -646,7 +646,39 @@ module tb_rim
   // Tests
   // ==========================================================================
 
+  // A build may hold one group of tests, which keeps Verilator's model small.
+  // Without a group named it holds them all.
+`ifndef FW_TB_GROUP_CTRL
+`ifndef FW_TB_GROUP_STREAM
+`ifndef FW_TB_GROUP_APPLY
+  `define FW_TB_GROUP_CTRL
+  `define FW_TB_GROUP_STREAM
+  `define FW_TB_GROUP_APPLY
+`endif
+`endif
+`endif
+
   `include "fw_rim_tb_tests.svh"
+  `include "fw_rim_tb_tests_stream.svh"
+  `include "fw_rim_tb_tests_apply.svh"
+
+  task automatic run_test(input string name);
+    bit found;
+    found = 1'b0;
+`ifdef FW_TB_GROUP_CTRL
+    if (!found) run_test_ctrl(name, found);
+`endif
+`ifdef FW_TB_GROUP_STREAM
+    if (!found) run_test_stream(name, found);
+`endif
+`ifdef FW_TB_GROUP_APPLY
+    if (!found) run_test_apply(name, found);
+`endif
+    if (!found) begin
+      fail($sformatf("unknown test %s in this build", name));
+      finish_test();
+    end
+  endtask
 
   // ==========================================================================
   // Main
