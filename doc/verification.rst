@@ -545,9 +545,16 @@ both builds.
    random        Everything above at random, with resets
    ============= ================================================================
 
-The seeds are fixed in the list, which holds 43 runs per build. The whole
-list takes about two minutes of CPU time per build with the simulator, and
-no run takes more than 6 seconds.
+The seeds are fixed in the list, which holds 43 runs per build and nine
+more from a random initial state (section 6). The whole list takes about two
+minutes of CPU time per build with the simulator, and no run takes more than
+6 seconds.
+
+The tests are kept in three groups, one a file, as in the top-level bench
+(section 2.1): ``ctrl`` in ``dv/rim/fw_rim_tb_tests.svh``, ``stream`` in
+``fw_rim_tb_tests_stream.svh`` and ``apply`` in ``fw_rim_tb_tests_apply.svh``,
+selected by ``FW_TB_GROUP_CTRL``, ``FW_TB_GROUP_STREAM`` and
+``FW_TB_GROUP_APPLY``.
 
 5.3 Review Findings
 -------------------
@@ -839,6 +846,7 @@ it.
    rlc       ``fw_rlc_top``
    rlc_conv  ``fw_rlc_top``
    rlc_int   ``fw_rcs_top`` and ``fw_rlc_top``
+   rim       ``fw_rim_top``
    ========= =====================================
 
 The modules are given per bench in the ``Makefile`` (``BENCH_DUT_<bench>``).
@@ -901,6 +909,14 @@ listed in the following table.
    rlc_conv  rlc_conv_2m          large  12, 13
    rlc_int   rlc_int_conv         large  11, 12
    rlc_int   rlc_int_b2b          large  13
+   rim       smoke                large  51
+   rim       smoke                small  52
+   rim       reset_mid            large  53, 55
+   rim       reset_mid            small  54
+   rim       tag_errors           large  56
+   rim       apply_dense          small  57
+   rim       random               large  58
+   rim       random               small  59
    ========= ==================== ====== ============
 
 The csync, rlc_conv and rlc_int benches have no test with reset in
@@ -914,7 +930,8 @@ All 39 random runs pass in the regression, as do the two runs of
 chain_reset_mid from X. They add about 125 s of simulation, about one minute
 of ``make test`` on two parallel jobs. Before the lists were chosen, every
 line of the six lists was also run once from a random start with its own seed
-(273 runs), and all passed. No design fault was found.
+(273 runs), and all passed. No design fault was found. The nine random runs
+of the rim bench, added later, pass as well.
 
 In the coverage builds, every random run of the top, csync, rlc, rlc_conv and
 rlc_int benches passes with the whole model started random, as do chain2 and
