@@ -40,6 +40,12 @@
 #define GAIN_MIN        0.7
 #define GAIN_MAX        1.0
 
+/* Bursts set against the clean high-passed rms */
+#define FULL_SCALE      30000.0
+#define RELATIVE_DB_MAX 40.0
+#define SWEEP_PEAK_MIN  1.0
+#define RMS_MARGIN      1.2
+
 /* Figure definitions */
 #define PEAK_DB         15.0
 #define STRONG_RMS      3.0
@@ -59,6 +65,7 @@ typedef struct {
   int    start;
   int    length;
   double db;
+  double db_noise;
   double f0;
   double f1;
 } burst_t;
@@ -75,6 +82,7 @@ typedef struct {
   int     bursts;
   int     covered;
   burst_t burst[MAX_BURSTS];
+  double  phase[MAX_TONES + 1][MAX_RX];
   int16_t x[MAX_LEN][MAX_RX];
   int16_t clean[MAX_LEN][MAX_RX];
   float   interference[MAX_LEN][MAX_RX];
@@ -103,6 +111,7 @@ static struct {
   double   spare;
   int      next_id;
   int      trace;
+  int      relative;
 
   /* segment */
   double   sigma;
@@ -121,14 +130,15 @@ static struct {
   double   loss_worst;
   double   loss_sum;
   double   loss_count;
+  double   alone_worst;
   double   control_raw;
   double   control_ref;
   double   control_min;
   double   floor_over;
   double   tone_over;
-  double   median_worst;
-  double   median_raw;
-  double   median_ref;
+  double   mean_worst;
+  double   mean_raw;
+  double   mean_ref;
   double   clipped;
   double   mismatch;
   double   peak;
@@ -137,6 +147,13 @@ static struct {
   double   hp_rms_sum;
   double   hp_rms_count;
   double   chirps;
+  double   sigma_min;
+  double   sigma_max;
+  double   noise_db_min;
+  double   noise_db_max;
+  double   spread_ref;
+  double   spread_plain;
+  double   spread_count;
 } s;
 
 static chirp_t slot[SLOTS];
@@ -275,8 +292,10 @@ void fw_rim_scene_init(int num_rx, int seed, int taper) {
   s.nrx         = num_rx < 1 ? 1 : (num_rx > MAX_RX ? MAX_RX : num_rx);
   s.taper       = taper;
   s.rng         = 0x5EED5CE4E0000000ull ^ (uint64_t)(uint32_t)seed;
-  s.worst_burst = 1.0;
-  s.control_min = 1e9;
+  s.worst_burst  = 1.0;
+  s.control_min  = 1e9;
+  s.sigma_min    = 1e9;
+  s.noise_db_min = 1e9;
   for (int i = 0; i < SLOTS; i++) slot[i].id = -1;
   for (int t = 4; t <= 32; t *= 2) {
     for (int d = 1; d <= t; d++) {
@@ -285,6 +304,36 @@ void fw_rim_scene_init(int num_rx, int seed, int taper) {
     }
   }
   fw_rim_scene_segment(0, 0);
+}
+
+/* Largest sample of the segment, in units of sigma, with the loudest burst
+   allowed against the clean high-passed rms */
+static double relative_peak(void) {
+  double power = 6.0;
+  double peak  = 4.0 + s.leak.amplitude / s.sigma;
+  for (int t = 0; t <= s.tones; t++) {
+    const tone_t *tone = t < s.tones ? &s.tone[t] : &s.leak;
+    double        gain = 4.0 * pow(sin(PI * tone->freq), 2.0);
+    double        a    = tone->amplitude / s.sigma;
+    power += 0.5 * a * a * gain * gain;
+    if (t < s.tones) peak += a;
+  }
+  return peak + pow(10.0, RELATIVE_DB_MAX / 20.0) * RMS_MARGIN * sqrt(power) / SWEEP_PEAK_MIN;
+}
+
+/* Strong high tones raise the high-passed rms by up to 40 dB, so the segment
+   is scaled down until a burst 40 dB above that rms stays within 16 bits.
+   Every level of the scene is set against sigma, so only the LSB size moves. */
+static void fit_full_scale(void) {
+  double limit = FULL_SCALE / relative_peak();
+  if (limit < s.sigma) {
+    double scale = limit / s.sigma;
+    s.sigma          = limit;
+    s.leak.amplitude *= scale;
+    for (int t = 0; t < s.tones; t++) s.tone[t].amplitude *= scale;
+  }
+  if (s.sigma < s.sigma_min) s.sigma_min = s.sigma;
+  if (s.sigma > s.sigma_max) s.sigma_max = s.sigma;
 }
 
 /* Noise, leakage and tones hold for a segment, so the levels carried from
@@ -306,6 +355,7 @@ void fw_rim_scene_segment(int tones_min, int tones_max) {
     } while (!clear && ++tries < 1000);
     s.tone[t].amplitude = s.sigma * sqrt(2.0) * pow(10.0, between(0.0, TONE_DB_MAX) / 20.0);
   }
+  if (s.relative) fit_full_scale();
 }
 
 static int place_bursts(chirp_t *chirp, int count, int cover) {
@@ -355,6 +405,9 @@ static double envelope(int t, int length) {
   return 1.0;
 }
 
+static double clean_rms(const chirp_t *chirp, int c);
+static double burst_peak(const chirp_t *chirp, int k, int c);
+
 static int16_t quantize(double value) {
   double r = floor(value + 0.5);
   if (fabs(r) > s.peak) s.peak = fabs(r);
@@ -369,12 +422,35 @@ static int16_t quantize(double value) {
   return (int16_t)r;
 }
 
+/* Rescales burst k on every channel so that its high-passed peak lies at a
+   level of its own between db_min and db_max above the channel's clean
+   high-passed rms */
+static void set_relative(chirp_t *chirp, int k, int db_min, int db_max) {
+  burst_t *b = &chirp->burst[k];
+  b->db      = 1e9;
+  for (int c = 0; c < s.nrx; c++) {
+    double db    = between(db_min, db_max);
+    double peak  = burst_peak(chirp, k, c);
+    double scale = peak > 0.0 ? pow(10.0, db / 20.0) * clean_rms(chirp, c) / peak : 0.0;
+    double top   = 0.0;
+    for (int t = 0; t < b->length; t++) {
+      float *v = &chirp->interference[b->start + t][c];
+      *v      *= (float)scale;
+      if (fabs(*v) > top) top = fabs(*v);
+    }
+    if (db < b->db) b->db = db;
+    db = 20.0 * log10(top / sqrt(2.0) / s.sigma);
+    if (db < s.noise_db_min) s.noise_db_min = db;
+    if (db > s.noise_db_max) s.noise_db_max = db;
+  }
+}
+
 int fw_rim_scene_chirp(int length, int bursts_min, int bursts_max, int db_min, int db_max,
                        int cover_permille) {
   static double base[MAX_LEN][MAX_RX];
   chirp_t *chirp;
   int      id = s.next_id++;
-  double   phase[MAX_TONES + 1][MAX_RX];
+  double (*phase)[MAX_RX];
 
   if (length > MAX_LEN) length = MAX_LEN;
   if (length < 1) length = 1;
@@ -387,6 +463,7 @@ int fw_rim_scene_chirp(int length, int bursts_min, int bursts_max, int db_min, i
   chirp->tones   = s.tones;
   chirp->outputs = 0;
   chirp->covered = 0;
+  phase          = chirp->phase;
 
   /* noise, leakage and tones */
   for (int t = 0; t <= s.tones; t++)
@@ -403,6 +480,9 @@ int fw_rim_scene_chirp(int length, int bursts_min, int bursts_max, int db_min, i
 
   /* Another radar's chirp crosses the receive band, so each burst sweeps from
      near one band edge through zero to near the other */
+  for (int n = 0; n < length; n++)
+    for (int c = 0; c < MAX_RX; c++) chirp->clean[n][c] = c < s.nrx ? quantize(base[n][c]) : 0;
+
   chirp->bursts = place_bursts(chirp, pick(bursts_min, bursts_max),
                                (int)((long long)cover_permille * length / 1000));
   for (int k = 0; k < chirp->bursts; k++) {
@@ -430,18 +510,13 @@ int fw_rim_scene_chirp(int length, int bursts_min, int bursts_max, int db_min, i
       for (int c = 0; c < s.nrx; c++)
         chirp->interference[b->start + t][c] = (float)(level * gain[c] * cos(sweep + offset[c]));
     }
+    if (s.relative) set_relative(chirp, k, db_min, db_max);
     chirp->covered += b->length;
   }
 
   for (int n = 0; n < length; n++) {
     for (int c = 0; c < MAX_RX; c++) {
-      if (c < s.nrx) {
-        chirp->clean[n][c] = quantize(base[n][c]);
-        chirp->x[n][c]     = quantize(base[n][c] + chirp->interference[n][c]);
-      } else {
-        chirp->clean[n][c] = 0;
-        chirp->x[n][c]     = 0;
-      }
+      chirp->x[n][c] = c < s.nrx ? quantize(base[n][c] + chirp->interference[n][c]) : 0;
       chirp->y[n][c] = 0;
     }
   }
@@ -487,6 +562,21 @@ static double clean_rms(const chirp_t *chirp, int c) {
   return n > ORDER ? sqrt(sum / (chirp->length - ORDER)) : 0.0;
 }
 
+/* Largest second-order difference of burst k alone on channel c */
+static double burst_peak(const chirp_t *chirp, int k, int c) {
+  const burst_t *b     = &chirp->burst[k];
+  int            first = b->start < ORDER ? ORDER : b->start;
+  int            end   = b->start + b->length + ORDER;
+  double         peak  = 0.0;
+  if (end > chirp->length) end = chirp->length;
+  for (int n = first; n < end; n++) {
+    double h = fabs((double)chirp->interference[n][c] - 2.0 * chirp->interference[n - 1][c] +
+                    chirp->interference[n - 2][c]);
+    if (h > peak) peak = h;
+  }
+  return peak;
+}
+
 static void score_detection(const chirp_t *chirp) {
   tally_t *tally = &s.tally[chirp->tones > 0];
   double   rms[MAX_RX];
@@ -499,15 +589,9 @@ static void score_detection(const chirp_t *chirp) {
     int            end      = b->start + b->length + ORDER;
     if (end > chirp->length) end = chirp->length;
     for (int c = 0; c < s.nrx; c++) {
-      double peak   = 0.0;
-      int    strong = 0;
-      int    caught = 0;
-      for (int n = first; n < end; n++) {
-        double h = fabs((double)chirp->interference[n][c] - 2.0 * chirp->interference[n - 1][c] +
-                        chirp->interference[n - 2][c]);
-        if (h > peak) peak = h;
-      }
-      if (peak < pow(10.0, PEAK_DB / 20.0) * rms[c]) continue;
+      int strong = 0;
+      int caught = 0;
+      if (burst_peak(chirp, k, c) < pow(10.0, PEAK_DB / 20.0) * rms[c]) continue;
       for (int n = first; n < end; n++) {
         double h = fabs((double)chirp->interference[n][c] - 2.0 * chirp->interference[n - 1][c] +
                         chirp->interference[n - 2][c]);
@@ -539,7 +623,9 @@ static int masked_vectors(const chirp_t *chirp) {
 }
 
 /* Mean, or median when median is set, of the bins at least FLOOR_GUARD from
-   every tone and leakage line and from their images */
+   every tone and leakage line and from their images. The figures take the
+   median: with the leakage line zeroed in the masked runs, its spread over
+   the nearest kept bins sets the mean of the reference floor. */
 static double floor_power(const double *power, int n, const chirp_t *chirp, int median) {
   static double kept[MAX_LEN / 2 + 1];
   double        sum   = 0.0;
@@ -576,6 +662,26 @@ static double ratio_db(double a, double b) {
   return 10.0 * log10(a / b);
 }
 
+/* Loss of tone t alone through the mask and taper of channel c, without the
+   spread of the other lines */
+static double alone_loss(const chirp_t *chirp, int t, int c, const int *dist) {
+  static double plain[MAX_LEN];
+  static double gated[MAX_LEN];
+  static double p_plain[MAX_LEN / 2 + 1];
+  static double p_gated[MAX_LEN / 2 + 1];
+  int           n = chirp->length;
+  for (int i = 0; i < n; i++) {
+    double v = s.tone[t].amplitude * cos(2.0 * PI * s.tone[t].freq * i + chirp->phase[t][c]);
+    plain[i] = v;
+    if (dist[i] == 0) v = 0.0;
+    else if (dist[i] > 0 && dist[i] <= s.taper) v *= weight[s.taper][dist[i]] / 32768.0;
+    gated[i] = v;
+  }
+  spectrum(plain, n, p_plain);
+  spectrum(gated, n, p_gated);
+  return ratio_db(tone_power(p_plain, n, s.tone[t].freq), tone_power(p_gated, n, s.tone[t].freq));
+}
+
 static void score_suppression(const chirp_t *chirp) {
   static double out[MAX_LEN];
   static double ref[MAX_LEN];
@@ -590,14 +696,17 @@ static void score_suppression(const chirp_t *chirp) {
 
   if (!power_of_two(n) || chirp->bursts == 0 || chirp->tones == 0) return;
   if (chirp->covered * 1000 > FLOOR_COVER * n) return;
-  for (int k = 0; k < chirp->bursts; k++)
-    if (chirp->burst[k].db < FLOOR_DB) return;
+  for (int c = 0; c < s.nrx; c++) {
+    double rms = clean_rms(chirp, c);
+    for (int k = 0; k < chirp->bursts; k++)
+      if (burst_peak(chirp, k, c) < pow(10.0, FLOOR_DB / 20.0) * rms) return;
+  }
 
   for (int c = 0; c < s.nrx; c++) {
     double floor_out;
     double floor_ref;
     double floor_raw;
-    double median;
+    double mean;
     double dev;
     distances(chirp, c, dist);
     for (int i = 0; i < n; i++) {
@@ -611,14 +720,19 @@ static void score_suppression(const chirp_t *chirp) {
     spectrum(raw, n, p_raw);
     spectrum(plain, n, p_plain);
 
-    floor_out = floor_power(p_out, n, chirp, 0);
-    floor_ref = floor_power(p_ref, n, chirp, 0);
-    floor_raw = floor_power(p_raw, n, chirp, 0);
-    median    = ratio_db(floor_power(p_out, n, chirp, 1), floor_power(p_ref, n, chirp, 1));
-    if (fabs(median) > s.median_worst) s.median_worst = fabs(median);
-    s.median_raw += floor_power(p_raw, n, chirp, 1);
-    s.median_ref += floor_power(p_ref, n, chirp, 1);
-    dev       = ratio_db(floor_out, floor_ref);
+    floor_out = floor_power(p_out, n, chirp, 1);
+    floor_ref = floor_power(p_ref, n, chirp, 1);
+    floor_raw = floor_power(p_raw, n, chirp, 1);
+    mean      = ratio_db(floor_power(p_out, n, chirp, 0), floor_power(p_ref, n, chirp, 0));
+    if (fabs(mean) > s.mean_worst) s.mean_worst = fabs(mean);
+    s.mean_raw += floor_power(p_raw, n, chirp, 0);
+    s.mean_ref += floor_power(p_ref, n, chirp, 0);
+
+    /* mean over median, 1.6 dB for Gaussian noise alone */
+    s.spread_ref   += ratio_db(floor_power(p_ref, n, chirp, 0), floor_ref);
+    s.spread_plain += ratio_db(floor_power(p_plain, n, chirp, 0), floor_power(p_plain, n, chirp, 1));
+    s.spread_count++;
+    dev = ratio_db(floor_out, floor_ref);
     s.floor_runs++;
     if (s.trace && fabs(dev) > 1.0) {
       printf("scene: chirp %d channel %d floor %+.2f dB, control %+.2f dB, masked %d\n", chirp->id,
@@ -644,11 +758,14 @@ static void score_suppression(const chirp_t *chirp) {
       if (chirp->covered * 1000 <= LOSS_COVER * n) {
         double loss = ratio_db(tone_power(p_plain, n, s.tone[t].freq), tone_out);
         if (s.trace && loss > 1.5)
-          printf("scene: chirp %d channel %d tone %d (%.1f bins) loses %.2f dB, deviates %+.2f dB\n",
-                 chirp->id, c, t, s.tone[t].freq * n, loss, dev);
+          printf("scene: chirp %d channel %d tone %d (%.1f bins) loses %.2f dB, deviates %+.2f dB, "
+                 "masked %d\n",
+                 chirp->id, c, t, s.tone[t].freq * n, loss, dev, masked_vectors(chirp));
         s.loss_count++;
         s.loss_sum += loss;
         if (loss > s.loss_worst) s.loss_worst = loss;
+        loss = alone_loss(chirp, t, c, dist);
+        if (loss > s.alone_worst) s.alone_worst = loss;
       }
     }
   }
@@ -699,6 +816,10 @@ void fw_rim_scene_trace(int on) {
   s.trace = on;
 }
 
+void fw_rim_scene_relative(int on) {
+  s.relative = on;
+}
+
 double fw_rim_scene_figure(int what) {
   switch (what) {
     case FW_RIM_FIG_BURSTS_PLAIN:  return s.tally[0].bursts;
@@ -732,8 +853,17 @@ double fw_rim_scene_figure(int what) {
       return s.hp_rms_count > 0 ? s.hp_rms_sum / s.hp_rms_count : 0.0;
     case FW_RIM_FIG_FLOOR_OVER:    return s.floor_over;
     case FW_RIM_FIG_TONE_OVER:     return s.tone_over;
-    case FW_RIM_FIG_MEDIAN_WORST:  return s.median_worst;
-    case FW_RIM_FIG_MEDIAN_CONTROL: return ratio_db(s.median_raw, s.median_ref);
+    case FW_RIM_FIG_MEAN_WORST:    return s.mean_worst;
+    case FW_RIM_FIG_MEAN_CONTROL:  return ratio_db(s.mean_raw, s.mean_ref);
+    case FW_RIM_FIG_SPREAD_REF:
+      return s.spread_count > 0 ? s.spread_ref / s.spread_count : 0.0;
+    case FW_RIM_FIG_SPREAD_PLAIN:
+      return s.spread_count > 0 ? s.spread_plain / s.spread_count : 0.0;
+    case FW_RIM_FIG_LOSS_ALONE:    return s.alone_worst;
+    case FW_RIM_FIG_SIGMA_MIN:     return s.sigma_min;
+    case FW_RIM_FIG_SIGMA_MAX:     return s.sigma_max;
+    case FW_RIM_FIG_NOISE_DB_MIN:  return s.noise_db_min;
+    case FW_RIM_FIG_NOISE_DB_MAX:  return s.noise_db_max;
     case FW_RIM_FIG_CHIRPS:        return s.chirps;
     default:                       return -1.0;
   }

@@ -51,13 +51,21 @@ extern "C" {
 #define FW_RIM_FIG_SIGMA           26
 #define FW_RIM_FIG_HP_RMS          27
 #define FW_RIM_FIG_CHIRPS          28
-#define FW_RIM_FIG_MEDIAN_WORST    29
-#define FW_RIM_FIG_MEDIAN_CONTROL  30
+#define FW_RIM_FIG_MEAN_WORST      29
+#define FW_RIM_FIG_MEAN_CONTROL    30
 #define FW_RIM_FIG_FLOOR_OVER      31
 #define FW_RIM_FIG_TONE_OVER       32
+#define FW_RIM_FIG_SPREAD_REF      33
+#define FW_RIM_FIG_SPREAD_PLAIN    34
+#define FW_RIM_FIG_SIGMA_MIN       35
+#define FW_RIM_FIG_SIGMA_MAX       36
+#define FW_RIM_FIG_NOISE_DB_MIN    37
+#define FW_RIM_FIG_NOISE_DB_MAX    38
+#define FW_RIM_FIG_LOSS_ALONE      39
 
 void   fw_rim_scene_init(int num_rx, int seed, int taper);
 void   fw_rim_scene_trace(int on);
+void   fw_rim_scene_relative(int on);
 void   fw_rim_scene_segment(int tones_min, int tones_max);
 int    fw_rim_scene_chirp(int length, int bursts_min, int bursts_max, int db_min, int db_max,
                           int cover_permille);

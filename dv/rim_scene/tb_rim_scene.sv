@@ -16,6 +16,7 @@ module tb_rim_scene #(
     input int taper
   );
   import "DPI-C" function void fw_rim_scene_trace(input int on);
+  import "DPI-C" function void fw_rim_scene_relative(input int on);
   import "DPI-C" function void fw_rim_scene_segment(
     input int tones_min,
     input int tones_max
@@ -162,10 +163,17 @@ module tb_rim_scene #(
   localparam int FIG_LOSS_MEAN     = 25;
   localparam int FIG_HP_RMS        = 27;
   localparam int FIG_CHIRPS        = 28;
-  localparam int FIG_MEDIAN_WORST  = 29;
-  localparam int FIG_MEDIAN_CONTROL = 30;
+  localparam int FIG_MEAN_WORST    = 29;
+  localparam int FIG_MEAN_CONTROL  = 30;
   localparam int FIG_FLOOR_OVER    = 31;
   localparam int FIG_TONE_OVER     = 32;
+  localparam int FIG_SPREAD_REF    = 33;
+  localparam int FIG_SPREAD_PLAIN  = 34;
+  localparam int FIG_SIGMA_MIN     = 35;
+  localparam int FIG_SIGMA_MAX     = 36;
+  localparam int FIG_NOISE_DB_MIN  = 37;
+  localparam int FIG_NOISE_DB_MAX  = 38;
+  localparam int FIG_LOSS_ALONE    = 39;
 
   // Targets of the figures of merit
   localparam real DETECT_MIN       = 0.99;
@@ -176,6 +184,9 @@ module tb_rim_scene #(
   localparam real CONTROL_MIN_DB   = 10.0;
   localparam int  BURSTS_MIN       = 1000;
   localparam int  THROUGHPUT_CHIRPS = 1000;
+  localparam int  STEP_CHIRPS      = 8;
+  localparam int  STEP_SETTLE      = 2;
+  localparam real STEP_LOCK_MIN    = 0.5;
   // verilog_format: on
 
   // ==========================================================================
@@ -302,6 +313,7 @@ module tb_rim_scene #(
   longint      late_outputs;
   longint      model_checked;
   longint      masked_out;
+  int          report_masked_q[$];
   int          segment_chirps;
   int          apb_access;
   bit          apb_exp_err;
@@ -460,6 +472,7 @@ module tb_rim_scene #(
     if (!out_last) return;
     out_open = 1'b0;
     chirps_out++;
+    report_masked_q.push_back(int'(rpt_masked));
     if (out_pos != out_chirp.length) begin
       fail($sformatf("chirp %0d left with %0d of %0d vectors", out_chirp.id, out_pos,
                      out_chirp.length));
@@ -706,10 +719,13 @@ module tb_rim_scene #(
     $display("METRIC %s scene hp_rms=%0.1f", test_name, figure(FIG_HP_RMS));
   endtask
 
-  // Half the chirps keep their bursts within 5% of the chirp, for tone loss
+  // Half the chirps keep their bursts within 5% of the chirp, for tone loss.
+  // Burst levels are high-passed peaks against each channel's clean
+  // high-passed rms, and the scene is scaled to keep them within 16 bits.
   task automatic test_suppress(input int length, input int chirps_per_segment,
                                input int segments);
     int id;
+    fw_rim_scene_relative(1);
     for (int g = 0; g < segments; g++) begin
       start_segment(1, 8);
       warm_up(length);
@@ -734,8 +750,15 @@ module tb_rim_scene #(
     judge("control", figure(FIG_CONTROL) >= CONTROL_MIN_DB,
           $sformatf("db=%0.2f least_db=%0.2f target_db=%0.1f", figure(FIG_CONTROL),
                     figure(FIG_CONTROL_MIN), CONTROL_MIN_DB));
-    $display("METRIC %s median_floor worst_db=%0.3f control_db=%0.2f", test_name,
-             figure(FIG_MEDIAN_WORST), figure(FIG_MEDIAN_CONTROL));
+    judge("scene_range", figure(FIG_CLIPPED) == 0.0,
+          $sformatf("clipped=%0.0f peak=%0.0f sigma=%0.1f..%0.1f burst_over_noise_db=%0.1f..%0.1f",
+                    figure(FIG_CLIPPED), figure(FIG_PEAK), figure(FIG_SIGMA_MIN),
+                    figure(FIG_SIGMA_MAX), figure(FIG_NOISE_DB_MIN), figure(FIG_NOISE_DB_MAX)));
+    $display("METRIC %s mean_floor worst_db=%0.3f control_db=%0.2f", test_name,
+             figure(FIG_MEAN_WORST), figure(FIG_MEAN_CONTROL));
+    $display("METRIC %s floor_spread reference_db=%0.2f unmasked_db=%0.2f", test_name,
+             figure(FIG_SPREAD_REF), figure(FIG_SPREAD_PLAIN));
+    $display("METRIC %s tone_loss_alone worst_db=%0.3f", test_name, figure(FIG_LOSS_ALONE));
     $display("METRIC %s detection share=%0.5f bursts=%0.0f", test_name,
              share(figure(FIG_CAUGHT_TONES), figure(FIG_STRONG_TONES)), figure(FIG_BURSTS_TONES));
   endtask
@@ -767,12 +790,50 @@ module tb_rim_scene #(
                     chirps_out, in_count, out_count, in_count - out_count, late_outputs));
   endtask
 
+  // The tones of a new segment arrive without a reset, so the carried level
+  // lies far below the new high-passed signal and every vector is detected.
+  // The starved-level rule must end that within the first chirps.
+  task automatic test_level_step(input int length);
+    int  id;
+    int    masked[$];
+    real   locked;
+    real   worst;
+    string counts;
+    start_segment(0, 0);
+    warm_up(length);
+    wait_drained();
+    report_masked_q.delete();
+    fw_rim_scene_segment(8, 8);
+    for (int k = 0; k < STEP_CHIRPS; k++) begin
+      id = fw_rim_scene_chirp(length, 0, 0, 0, 0, 0);
+      send_chirp(id, length, SCORE_OUTPUT, 1'b0);
+    end
+    wait_drained();
+    masked = report_masked_q;
+    if (masked.size() != STEP_CHIRPS) begin
+      fail($sformatf("%0d reports after the step, expected %0d", masked.size(), STEP_CHIRPS));
+      return;
+    end
+    locked = share(real'(masked[0]), real'(length));
+    worst  = 0.0;
+    for (int k = STEP_SETTLE; k < STEP_CHIRPS; k++)
+      if (share(real'(masked[k]), real'(length)) > worst) worst = share(real'(masked[k]), real'(length));
+    counts = "";
+    foreach (masked[k]) counts = {counts, k == 0 ? "" : ",", $sformatf("%0d", masked[k])};
+    $display("METRIC %s step masked_per_chirp=%s", test_name, counts);
+    judge("step_locked", locked >= STEP_LOCK_MIN,
+          $sformatf("first_chirp_share=%0.4f needed=%0.2f", locked, STEP_LOCK_MIN));
+    judge("step_recovered", worst <= FALSE_MAX,
+          $sformatf("worst_share_from_chirp_%0d=%0.6f target=%0.4f", STEP_SETTLE, worst, FALSE_MAX));
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "rim_detect":     test_detect(512, 100, BURSTS_MIN);
       "rim_false_mask": test_false_mask(1024, 1024);
       "rim_suppress":   test_suppress(1024, 50, 8);
       "rim_throughput": test_throughput(THROUGHPUT_CHIRPS);
+      "rim_level_step": test_level_step(1024);
       default:          fail($sformatf("unknown test %s", name));
     endcase
   endtask
