@@ -589,9 +589,12 @@ defined here so that the measurements can be repeated.
 Each chirp holds white Gaussian noise of rms sigma on every channel, up to
 eight tones at up to 20 dB above the noise rms, and a leakage tone at up to
 40 dB at the low end of the band. An interfered chirp carries one to three
-bursts of 20 to 100 vectors, each a linear FM sweep under a smooth envelope
-at 10 to 40 dB above the noise rms, on every channel with a gain and phase of
-its own. The rms of a channel's clean high-passed signal is that of
+bursts of 20 to 100 vectors, each a linear FM sweep under a smooth envelope,
+on every channel with a gain and phase of its own. The bursts of the
+detection scenes lie 10 to 40 dB above the noise rms. The bursts of the
+suppression scenes have a high-passed peak 30 to 40 dB above the clean
+high-passed rms of each channel, which places them higher above the noise
+when the chirp carries strong tones. The rms of a channel's clean high-passed signal is that of
 second-order differences of the chirp without its bursts. Burst levels in
 the figures below are stated against that rms, tones included, so that a
 burst is measured against the signal in which the detector must find it.
