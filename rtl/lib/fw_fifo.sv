@@ -26,6 +26,7 @@ module fw_fifo #(
   logic [LEVEL_W-1:0]          level_r;
   logic                        do_push;
   logic                        do_pop;
+  logic [WIDTH-1:0]            head;
 
   assign do_pop  = i_pop && !o_empty;
   assign do_push = i_push && (!o_full || do_pop);
@@ -54,7 +55,24 @@ module fw_fifo #(
     end
   end
 
-  assign o_data  = o_empty ? '0 : mem_r[rd_ptr_r];
+  // Head read
+  if (DEPTH == (1 << PTR_W)) begin : g_head_direct
+    assign head = mem_r[rd_ptr_r];
+  end else begin : g_head_padded
+    // Pad the storage to the pointer's range so that the read has a defined
+    // value for every pointer. The pointers never pass DEPTH - 1, so the
+    // zero entries are never selected.
+    logic [(1 << PTR_W)-1:0][WIDTH-1:0] mem_padded;
+
+    always_comb begin
+      mem_padded            = '0;
+      mem_padded[DEPTH-1:0] = mem_r;
+    end
+
+    assign head = mem_padded[rd_ptr_r];
+  end
+
+  assign o_data  = o_empty ? '0 : head;
   assign o_empty = (level_r == '0);
   assign o_full  = (level_r == LEVEL_W'(DEPTH));
   assign o_level = level_r;

@@ -29,7 +29,6 @@ module fw_ram_sp #(
 
     logic [NUM_MACROS-1:0][WIDTH-1:0] macro_rdata;
     logic [SEL_W-1:0]                 sel;
-    logic [SEL_W-1:0]                 sel_r;
 
     if (NUM_MACROS > 1) begin : g_sel
       assign sel = i_addr[ADDR_W-1:MACRO_ADDR_W];
@@ -48,14 +47,20 @@ module fw_ram_sp #(
       );
     end
 
-    // Read select follows the registered macro output
-    always_ff @(posedge i_clk) begin
-      if (i_ce && !i_we) begin
-        sel_r <= sel;
-      end
-    end
+    if (NUM_MACROS > 1) begin : g_select
+      logic [SEL_W-1:0] sel_r;
 
-    assign o_rdata = macro_rdata[sel_r];
+      // Read select follows the registered macro output
+      always_ff @(posedge i_clk) begin
+        if (i_ce && !i_we) begin
+          sel_r <= sel;
+        end
+      end
+
+      assign o_rdata = macro_rdata[sel_r];
+    end else begin : g_direct
+      assign o_rdata = macro_rdata[0];
+    end
 
   end else begin : g_flops
 
