@@ -36,6 +36,11 @@ export MACRO_PLACE_HALO = 2 2
 # The RAM macros have abstract views only
 export GDS_ALLOW_EMPTY  = fake.*
 
+# The register file is moved after placement so that no M5 track crosses its pins
+ifeq ($(FW_MACRO),fakeregfile_128x64)
+export POST_MACRO_PLACE_TCL = $(FW_ROOT)/syn/macro_tracks.tcl
+endif
+
 # ============================================================================
 # Corners
 # ============================================================================
