@@ -639,13 +639,15 @@ following table.
    cp_vector_after_reset    A vector in the first cycle after reset
    ======================== ===============================================================
 
-The block is not yet one of the blocks of ``make coverage``. Measured by the
-same coverage script over ``rtl/rim`` with the rim list and these cover
-points, 83 of 84 runs passed (the failing run met a testbench fault since
-fixed), line coverage was 944 of 947 (99.7%), branch coverage 897 of 902
-(99.4%), and every cover point was hit. The five missed points all lie in the
-register unit. The Verilator build of the bench took 12 minutes or more on a
-shared machine, because all the tests form one coroutine.
+``make coverage`` measures the block on its own RTL (``rtl/rim``) over the
+rim bench, with these cover points and the exclusions of
+``lint/rim_coverage_waivers``. Run over the 86 lines of the list without a
+random start, with one build per test group, all runs passed, line coverage
+was 963 of 966 (99.7%), branch coverage 907 of 912 (99.5%), and all 36 cover
+points were hit. The missed lines and branches all lie in the register unit.
+A group builds in three to eight minutes on a shared machine, against more
+than twelve for all the tests in one model, so the coverage flow should name
+the three group files for the rim bench as it does for the top-level bench.
 
 5.5 Scene Bench
 ---------------
