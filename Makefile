@@ -175,11 +175,14 @@ COV_CFLAGS_top   := -O1
 COV_CFLAGS_csync := -O1
 COV_CFLAGS_chain := -O1
 
-# The top-level tests are built one group at a time, because all of them in
-# one model give a coroutine that the C++ compiler takes many minutes over.
-# Each dispatch task run_test_<group> names a group and its tests.
+# The top-level tests of the sequencer and of the interference block are
+# built one group at a time, because all of them in one model give a
+# coroutine that the C++ compiler takes many minutes over. Each dispatch task
+# run_test_<group> names a group and its tests.
 COV_GROUPS_top   := dv/tb/fw_tb_tests.svh dv/tb/fw_tb_tests_pwr.svh \
                     dv/tb/fw_tb_tests_time.svh dv/tb/fw_tb_tests_cover.svh
+COV_GROUPS_rim   := dv/rim/fw_rim_tb_tests.svh dv/rim/fw_rim_tb_tests_stream.svh \
+                    dv/rim/fw_rim_tb_tests_apply.svh
 COV_DEFINE       = +define+FW_TB_GROUP_{group}
 
 # Each block is measured over its own RTL, with its own benches, cover
