@@ -137,8 +137,8 @@ the block's specification and the test or run that covers it.
          30 cycles after the close, against an OUT_LAT of at            a priority encoder over the next 32 flags,
          most 8                                                         stopped at the chirp boundary; OUT_LAT is 14
    IR-2  A change during a 1,000-vector chirp, then 5-vector   High     An APPLY write commits the shadow, and the     rim apply_dense, apply_random,
-         chirps, and a second change during the first of them.          change takes effect at the first chirp start   pending; formal
-         With "wait until the previous change reached the               at least 128 accepted vectors after the        fw_rim_stream
+         chirps, and a second change during the first of them.          change takes effect at the first chirp start   apply_spacing, pending;
+         With "wait until the previous change reached the               at least 128 accepted vectors after the        formal fw_rim_stream
          output" it lands on chirp 26 at one vector a cycle and         previous one took effect; shadow and two
          on chirp 13 at one vector in two cycles                        active copies
    IR-3  A centred 100-vector burst at 40 dB in a 1,000-vector High     The suppressed chirp is compared with the      rim_scene rim_suppress
