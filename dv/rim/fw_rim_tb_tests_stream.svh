@@ -287,6 +287,71 @@ task automatic test_starve();
 endtask
 
 // ============================================================================
+// Threshold floor
+// ============================================================================
+
+// Next sample of a walk whose first difference is step, toward the middle
+// where both directions fit. A step that fits neither way first moves the
+// walk to the rail, and that vector may hit.
+function automatic int floor_walk(input int previous, input int step);
+  bit down;
+  down = previous >= 0;
+  if (rnd_chance(25)) down = !down;
+  if (down && previous - step >= -32768) return previous - step;
+  if (previous + step <= 32767) return previous + step;
+  if (previous - step >= -32768) return previous - step;
+  return previous >= 0 ? -32768 : 32767;
+endfunction
+
+// First differences equal to THR_FLOOR on most vectors and one above it on
+// some, with THR_MULT 0 so that the floor alone is the threshold
+task automatic test_thr_floor_edge();
+  int unsigned floors[10];
+  settings_s   s;
+  int          sample[MAX_RX];
+  int          step;
+  int          roll;
+  floors = '{0, 1, rnd_range(2, 64), rnd_range(65, 4000), rnd_range(4001, 32766), 32767, 32768,
+             rnd_range(32769, 65533), 65534, 65535};
+  foreach (floors[r]) begin
+    s           = random_settings(r % 2 == 0 ? MODE_DETECT : MODE_SUPPRESS, 20);
+    s.order     = 1;
+    s.mult      = 0;
+    s.thr_floor = floors[r];
+    s.clip      = 0;
+    s.ch_en     = CH_ALL;
+    s.joint     = r % 3 == 2;
+    s.votes     = 1;
+    if (r % 3 != 1) begin
+      s.pre  = 0;
+      s.post = 0;
+    end
+    settle_settings(s);
+
+    spacing = r % 2 == 0 ? SPACE_DENSE : SPACE_RANDOM;
+    for (int k = 0; k < 3; k++) begin
+      int n;
+      n = int'(rnd_range(60, 400));
+      for (int c = 0; c < MAX_RX; c++) sample[c] = rnd_signed(32767);
+      for (int i = 0; i < n; i++) begin
+        for (int c = 0; c < MAX_RX; c++) begin
+          roll = int'(rnd() % 100);
+          if (roll < 60) step = floors[r];
+          else if (roll < 72) step = floors[r] + 1;
+          else if (roll < 82) step = floors[r] > 0 ? floors[r] - 1 : 0;
+          else step = int'(rnd_range(0, floors[r]));
+          sample[c] = floor_walk(sample[c], step);
+        end
+        push_vector(i == 0 ? random_chirp_gap(40) : vector_gap(), i == 0, i == n - 1, sample);
+      end
+    end
+    wait_drained();
+    check_quiet();
+  end
+  check_regs();
+endtask
+
+// ============================================================================
 // Saturation
 // ============================================================================
 
@@ -336,6 +401,7 @@ task automatic run_test_stream(input string name, output bit found);
     "votes":          test_votes();
     "levels":         test_levels();
     "starve":         test_starve();
+    "thr_floor_edge": test_thr_floor_edge();
     "saturation":     test_saturation();
     default:          found = 1'b0;
   endcase
