@@ -490,62 +490,66 @@ both builds.
 
 .. table:: Interference block tests
 
-   ============= ================================================================
-   Test          Purpose
-   ============= ================================================================
-   smoke         Reset values, chirps in BYPASS, then the default settings in
-                 SUPPRESS
-   regs          Every register with ones, zeros and random words, each bad
-                 field value, read-only, write-only and clear-on-write
-                 registers, strobes, unmapped and misaligned addresses, the
-                 shadow read back before APPLY
-   apb_errors    Refused and accepted transfers back to back with traffic,
-                 settings writes while PENDING
-   mode_bypass,  Each mode with random settings and random chirps, one vector
-   mode_detect,  a cycle and random spacing, with register reads alongside
+   ============== ================================================================
+   Test           Purpose
+   ============== ================================================================
+   smoke          Reset values, chirps in BYPASS, then the default settings in
+                  SUPPRESS
+   regs           Every register with ones, zeros and random words, each bad
+                  field value, read-only, write-only and clear-on-write
+                  registers, strobes, unmapped and misaligned addresses, the
+                  shadow read back before APPLY
+   apb_errors     Refused and accepted transfers back to back with traffic,
+                  settings writes while PENDING
+   mode_bypass,   Each mode with random settings and random chirps, one vector
+   mode_detect,   a cycle and random spacing, with register reads alongside
    mode_suppress
-   limits        Every TAPER with PRE 63 and POST 0, then PRE 0 and POST 255,
-                 LEVEL_SHIFT 3 and 10, DIFF_ORDER 1 and 2, THR_MULT 0 and 255,
-                 CLIP_LEVEL, JOINT and channel subsets, full-scale white chirps
-   dense         Chirps back to back at one vector a cycle
-   sparse        Random spacing inside and between chirps
-   short_chirps  Chirps of 1 to 40 vectors right after a long chirp and after
-                 an idle output, chirps shorter than DELAY, PRE 63 and TAPER 32
-   edge_bursts   Bursts at a chirp's first and last vectors with PRE 63 and
-                 TAPER 32, chirps of 1 to 300 vectors
-   tag_errors    A missing last tag followed by a first after 0 to 200 idle
-                 cycles, stray vectors, a last tag on a stray, chirps of one
-                 vector, and a chirp held open until the next first
-   apply_dense   APPLY commits as fast as the registers take them, during
-                 short and long chirps at one vector a cycle, with settings
-                 writes refused while PENDING
-   apply_random  The same with random spacing
-   apply_spacing The review case of IR-2: a change during a chirp of 1,000
-                 vectors, chirps of 5 vectors back to back and a second change
-                 during the first of them, at one vector a cycle and at one in
-                 two cycles, the second change on the same chirp in both
-   pending       PENDING and STATUS.MODE read back to back from the APPLY on,
-                 with the chirp start that takes the change 0 to 6 cycles
-                 after the APPLY
-   status        STATUS read back to back through drains, idle gaps and
-                 chirps held open
-   votes         VOTES of zero, VOTES above the enabled count, a single
-                 channel, no channel enabled
-   levels        LEVEL at idle after every chirp, with LEVEL_CARRY on and off,
-                 LEVEL_SHIFT 3 to 10 and BYPASS chirps in between
-   starve        A low LEVEL_INIT and a step up of the signal under
-                 LEVEL_CARRY, the level taken back to the largest value after
-                 STARVE vectors without a clean one, LEVEL at idle
-   saturation    A chirp of 132,000 vectors masked on every other vector,
-                 MASKED and BURSTS saturated, HEAVY and the counters
-   irq           Interrupt enables, W1C and counter clears placed in the
-                 cycles around reports and tag errors
-   reset_mid     Reset alone in mid-traffic and in mid-drain, with an access
-                 and a vector in the first cycle after it
-   random        Everything above at random, with resets
-   ============= ================================================================
+   limits         Every TAPER with PRE 63 and POST 0, then PRE 0 and POST 255,
+                  LEVEL_SHIFT 3 and 10, DIFF_ORDER 1 and 2, THR_MULT 0 and 255,
+                  CLIP_LEVEL, JOINT and channel subsets, full-scale white chirps
+   dense          Chirps back to back at one vector a cycle
+   sparse         Random spacing inside and between chirps
+   short_chirps   Chirps of 1 to 40 vectors right after a long chirp and after
+                  an idle output, chirps shorter than DELAY, PRE 63 and TAPER 32
+   edge_bursts    Bursts at a chirp's first and last vectors with PRE 63 and
+                  TAPER 32, chirps of 1 to 300 vectors
+   tag_errors     A missing last tag followed by a first after 0 to 200 idle
+                  cycles, stray vectors, a last tag on a stray, chirps of one
+                  vector, and a chirp held open until the next first
+   apply_dense    APPLY commits as fast as the registers take them, during
+                  short and long chirps at one vector a cycle, with settings
+                  writes refused while PENDING
+   apply_random   The same with random spacing
+   apply_spacing  The review case of IR-2: a change during a chirp of 1,000
+                  vectors, chirps of 5 vectors back to back and a second change
+                  during the first of them, at one vector a cycle and at one in
+                  two cycles, the second change on the same chirp in both
+   pending        PENDING and STATUS.MODE read back to back from the APPLY on,
+                  with the chirp start that takes the change 0 to 6 cycles
+                  after the APPLY
+   status         STATUS read back to back through drains, idle gaps and
+                  chirps held open
+   votes          VOTES of zero, VOTES above the enabled count, a single
+                  channel, no channel enabled
+   levels         LEVEL at idle after every chirp, with LEVEL_CARRY on and off,
+                  LEVEL_SHIFT 3 to 10 and BYPASS chirps in between
+   starve         A low LEVEL_INIT and a step up of the signal under
+                  LEVEL_CARRY, the level taken back to the largest value after
+                  STARVE vectors without a clean one, LEVEL at idle
+   thr_floor_edge THR_MULT 0 and DIFF_ORDER 1, so that THR_FLOOR alone sets the
+                  threshold, with first differences equal to it on most vectors
+                  and one above it on others, floors from 0 to 65,535 in DETECT
+                  and SUPPRESS
+   saturation     A chirp of 132,000 vectors masked on every other vector,
+                  MASKED and BURSTS saturated, HEAVY and the counters
+   irq            Interrupt enables, W1C and counter clears placed in the
+                  cycles around reports and tag errors
+   reset_mid      Reset alone in mid-traffic and in mid-drain, with an access
+                  and a vector in the first cycle after it
+   random         Everything above at random, with resets
+   ============== ================================================================
 
-The seeds are fixed in the list, which holds 43 runs per build and nine
+The seeds are fixed in the list, which holds 44 runs per build and nine
 more from a random initial state (section 6). The whole list takes about two
 minutes of CPU time per build with the simulator, and no run takes more than
 6 seconds.
