@@ -15,10 +15,18 @@ slope of every ramp segment from the frequency error that the PLL measures.
 It has its own registers, interrupt, specification and tests, and is used
 alone or with the sequencer.
 
-Both blocks run on one 600 MHz clock. The sequencer is specified in
-`doc/interface.rst` and the engine in `doc/calibration.rst`. The review of
-both plans and of the code is kept in `doc/design_review.rst`, and the test
-plan is in `doc/verification.rst`.
+The second companion block, the receive interference mitigation block
+`fw_rim_top`, sits on the receive sample stream between the ADCs and the
+range processing. It finds the bursts that other FMCW radars leave in every
+receive channel, replaces the affected samples by zero with a raised-cosine
+taper at the edges, and reports per chirp how much was lost. It needs
+neither of the other blocks.
+
+All three blocks run on one 600 MHz clock. The sequencer is specified in
+`doc/interface.rst`, the engine in `doc/calibration.rst` and the interference
+block in `doc/interference.rst`. The review of the plans and of the code is
+kept in `doc/design_review.rst`, and the test plan is in
+`doc/verification.rst`.
 
 ## Block Diagram
 
@@ -66,6 +74,30 @@ The engine is shown below.
                                   | 40-bit sums,    |  node updates
    i_err, i_err_valid ----------->| update, retire  |
                                   +-----------------+
+```
+
+The interference block is shown below.
+
+```
+  i_smp_valid, first,   +----------------+ vectors +-----------------+ flags  +-------------------+
+  last, i_smp_data ---->| fw_rim_in      |-------->| fw_rim_detect   |------->| fw_rim_store      |
+                        | tag checks,    |         | high-pass, level|        | flag history,     |
+                        | store slots,   |         | blocks, thresh- |        | ready rule, drain,|
+                        | settings copies|         | old, clip, vote |        | 128-vector RAM    |
+                        +----------------+         +-----------------+        | (fw_ram_2p)       |
+                           ^     | samples to the RAM                         +----+---------+----+
+                   shadow, |     +-------------------------------------------->    | launch  | samples
+                   APPLY   |                                                  +----v------+  |
+          APB4    +--------+-------+                                          |fw_rim_mask|  |
+          ------->| fw_rim_regs    |<-- levels, report, tag errors            |PRE OR,    |  |
+   o_irq <--------| registers,     |                                          |POST run,  |  |
+                  | counters, irq  |                                          |taper dist.|  |
+                  +----------------+                                          +----+------+  |
+                                                                                   |         |
+   o_smp_valid, first, last, data, mask,   +-------------------------------+      |         |
+   o_rpt_valid, masked, bursts, heavy, <---| fw_rim_out                    |<-----+---------+
+   tag_error                               | weights, taper multiply, zero |
+                                           +-------------------------------+
 ```
 
 ## Features
@@ -116,6 +148,28 @@ The calibration engine has the following features.
   settings locked while learning is busy, a residual and convergence flag,
   six interrupt sources and saturating counters.
 
+The interference block has the following features.
+
+- One vector of NUM_RX 16-bit samples a cycle at the most, with no
+  backpressure, back-to-back chirps and the same latency in every mode
+  (BYPASS, DETECT, SUPPRESS): a vector leaves 14 cycles after the vector 112
+  places later in its chirp arrives, or 14 cycles after its chirp closes.
+- First- or second-order high-pass magnitude per channel against a threshold
+  from a block mean of 2^3 to 2^10 clean samples, carried from chirp to chirp
+  or restarted, with a product factor, a floor, a clip test and a joint vote
+  over the enabled channels; a starved channel recovers its level by itself.
+- Masks that extend up to 63 samples before and 255 after each detection,
+  formed for every vector directly from a 128-vector flag history, and a
+  raised-cosine taper of 4, 8, 16 or 32 samples at each masked run, from a
+  generated weight table and a two-stage multiply.
+- Tag checks that close a chirp at its last vector or at the next first,
+  drop stray vectors and report both as tag errors.
+- Settings in a shadow copy committed by APPLY, taking effect at a chirp
+  start that counts 128 accepted vectors after the previous change, so the
+  chirp a change lands on never depends on the input spacing.
+- A chirp report with every chirp's last vector, saturating counters, three
+  interrupt sources and per-channel level readback.
+
 ## Builds
 
 The two builds of the sequencer are parameter sets of `fw_rcs_top`, listed
@@ -132,14 +186,18 @@ below.
 The two builds of the engine are parameter sets of `fw_rlc_top`: NUM_PROFILES
 16 (large, 1,024 node words) and 4 (small, 256 node words).
 
+The two builds of the interference block are parameter sets of `fw_rim_top`:
+NUM_RX 4 (large, sample store in a 128 x 64 register-file macro) and 2
+(small, 128 x 32 store in flops).
+
 ## Repository
 
 | Folder      | Contents |
 |-------------|----------|
-| `rtl/`      | Sequencer RTL with file list `rtl/rcs.f`, engine RTL in `rtl/rlc/` with file list `rtl/rlc.f`, wrappers in `rtl/lib/` |
-| `sw/`       | Register headers `fw_rcs_regs.h` and `fw_rlc_regs.h` |
-| `dv/`       | Testbenches, C reference models, PLL model, test lists, mutants, regression runner |
-| `doc/`      | Specifications of both blocks, design review, test plan |
+| `rtl/`      | Sequencer RTL with file list `rtl/rcs.f`, engine RTL in `rtl/rlc/` with file list `rtl/rlc.f`, interference block RTL in `rtl/rim/` with file list `rtl/rim.f` and the generator of its weight table, wrappers in `rtl/lib/` |
+| `sw/`       | Register headers `fw_rcs_regs.h`, `fw_rlc_regs.h` and `fw_rim_regs.h` |
+| `dv/`       | Testbenches, C reference models, PLL and scene models, test lists, mutants, regression runner |
+| `doc/`      | Specifications of the three blocks, design review, test plan |
 | `formal/`   | SymbiYosys proofs and their property files |
 | `syn/`      | Timing constraints and layout settings |
 | `lint/`     | Lint waivers, each with its reason |
@@ -150,12 +208,12 @@ The tool of each step and its version are given in `tools/README.rst`.
 ## Build and Test
 
 The test command is `bash .ci/run`, which runs the CI steps below and ends
-with a line `N passed, N failed`. Each step covers both blocks.
+with a line `N passed, N failed`. Each step covers every block.
 
 | Command        | Step | In CI |
 |----------------|------|-------|
-| `make lint`    | Verilator `-Wall` and slang on both builds of each block | yes |
-| `make test`    | The sequencer's top-level, cascade synchronizer and chain regressions, and the engine's main, convergence and integration regressions, on both builds, with the proved properties bound into the runs | yes |
+| `make lint`    | Verilator `-Wall` and slang on both builds of each block, and a check that the interference block's weight table matches its generator | yes |
+| `make test`    | The sequencer's top-level, cascade synchronizer and chain regressions, the engine's main, convergence and integration regressions, and the interference block's main, scene and integration regressions, on both builds, with the proved properties bound into the runs and short runs of every bench from a random initial state | yes |
 | `make elab`    | Elaboration check of both builds of each block: no unintended latch, loop, undriven or multiply driven net | yes |
 | `make mutants` | 30 one-line RTL mutants of each block (deliberate test bugs, applied to copies), each against its test | yes |
 | `make formal`  | SymbiYosys proofs by k-induction at small sizes | yes |
@@ -173,11 +231,11 @@ target that produced it. The sequencer's results come first.
 | Target | Requirement | Measured | Make target |
 |--------|-------------|----------|-------------|
 | Back-to-back chirps, 1,000 chirps, 2 us idle, profile change on every chirp | 0 late events | 0 late events in both builds, also with every domain released between chirps | `make test` (b2b_1000, pwr_b2b_release) |
-| Chain alignment, every device against the master | within 250 ps | worst 210.5 ps over 10 seeds with -50 ps asymmetry on every hop, 206.2 ps with +50 ps, 83.8 ps with random asymmetry, 82.1 ps over 10 random 8-device chains | `make test` (chain8_asym_neg, chain8_asym, chain8_asym_rand, chain8) |
-| Chain alignment, 100 seeds each | within 250 ps | worst 241.7 ps (-50 ps on every hop), 206.2 ps (+50 ps), 31.4 ps (hop delays within one sampler bin of a whole cycle) | `make sweep` |
+| Chain alignment, every device against the master | within 250 ps | worst 205.8 ps over 10 seeds with -50 ps asymmetry on every hop, 211.7 ps with +50 ps, 83.8 ps with random asymmetry, 87.9 ps over 10 random 8-device chains | `make test` (chain8_asym_neg, chain8_asym, chain8_asym_rand, chain8) |
+| Chain alignment, 100 seeds each | within 250 ps, no mean error beyond the asymmetry part | worst 215.6 ps (-50 ps on every hop), 215.7 ps (+50 ps), 31.4 ps (hop delays within one sampler bin of a whole cycle); mean residual per hop +0.08, -0.03 and -0.79 ps (standard errors 0.12, 0.14 and 0.50 ps) | `make sweep` |
 | Deep idle, flops toggling per cycle | under 2% | 0.060% of 19,856 flop bits (large), 0.052% of 23,192 (small) | `make idle` |
 | Wake requests earlier than the latency requires | at most 16 cycles | 0 cycles | `make test` (pwr_* tests) |
-| Routed timing at 600 MHz, large build | no negative slack | setup +146.5 ps (WC), +389.8 ps (BC); hold +46.0 ps (WC), +15.6 ps (BC) | `make pnr` |
+| Routed timing at 600 MHz, large build | no negative slack | setup +144.8 ps (WC), +456.2 ps (BC); hold +40.1 ps (WC), +14.3 ps (BC) | `make pnr` |
 | Routed timing at 600 MHz, small build | no negative slack | setup +131.1 ps (WC), +431.6 ps (BC); hold +40.2 ps (WC), +15.2 ps (BC) | `make pnr` |
 | Routing | every net routed, no DRC violation | all nets routed, 0 router DRC violations, both builds | `make pnr` |
 | Equivalence of the routed netlist | proved | equivalent, both builds | `make pnr` |
@@ -185,8 +243,9 @@ target that produced it. The sequencer's results come first.
 | RTL line and branch coverage | 90% each | 99.1% of lines, 98.8% of branches, all 18 cover points hit | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) | every one killed, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
 | Formal proofs at small sizes | proved | 5 of 5 proved by k-induction | `make formal` |
-| Synthesis, large build | | 72,126 cells, 18,314 flops, 4 RAM macros | `make synth` |
-| Layout, large build | | 82,138 cells, 12,887 um2 of cells in a 29,869 um2 core | `make pnr` |
+| Synthesis, large build | | 72,150 cells, 18,314 flops, 4 RAM macros, worst setup slack -92.3 ps (known issue) | `make synth` |
+| Layout, large build | | 82,715 cells, 12,873 um2 of cells in a 29,813 um2 core | `make pnr` |
+| Runs from a random initial state, reset in mid-traffic included | pass | 39 of 39 runs of the sequencer's and the engine's benches and 9 of 9 of the interference bench, two-state values from a seed, no design fault found | `make test` (list lines marked random) |
 
 The calibration engine's results are listed below.
 
@@ -199,29 +258,63 @@ The calibration engine's results are listed below.
 | RTL line and branch coverage | 90% each | 100% of 924 lines, 100% of 1,049 branches, all 29 cover points hit | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) | every one killed, at most two waived | 23 of 30 killed, 5 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Formal proofs at small sizes | proved | 4 of 4 proved by k-induction (FIFO at depth 40, table bound, playback contract, learning node order) | `make formal` |
-| Routed timing at 600 MHz, large build | no negative slack | setup +221.7 ps (WC), +449.3 ps (BC); hold +47.5 ps (WC), +11.7 ps (BC) | `make pnr` |
-| Routed timing at 600 MHz, small build | no negative slack | setup +201.7 ps (WC), +449.1 ps (BC); hold +40.8 ps (WC), +11.7 ps (BC) | `make pnr` |
+| Routed timing at 600 MHz, large build | no negative slack | setup +196.4 ps (WC), +429.2 ps (BC); hold +49.2 ps (WC), +14.7 ps (BC) | `make pnr` |
+| Routed timing at 600 MHz, small build | no negative slack | setup +182.3 ps (WC), +415.7 ps (BC); hold +45.8 ps (WC), +12.9 ps (BC) | `make pnr` |
 | Routing | every net routed, no DRC violation | all nets routed, 0 router DRC violations, both builds | `make pnr` |
-| Equivalence of the routed netlist | proved | not proved: no answer after the 1,200 s budget, both builds (known issue) | `make pnr` |
+| Equivalence of the routed netlist | proved | equivalent, both builds | `make pnr` |
 | Gate-level runs | pass | smoke test and reset from X pass on the synthesized and routed netlists, both builds | `make pnr` |
-| Synthesis, large build | | 26,037 cells, 6,373 flops, 4 RAM macros, worst setup slack +46.0 ps | `make synth` |
-| Layout, large build | | 27,826 cells, 5,303 um2 of cells in a 12,756 um2 core | `make pnr` |
+| Synthesis, large build | | 25,572 cells, 6,373 flops, 4 RAM macros, worst setup slack -19.1 ps (known issue) | `make synth` |
+| Layout, large build | | 27,701 cells, 5,328 um2 of cells in a 12,756 um2 core | `make pnr` |
 
-Every build of both blocks is laid out whole from one `syn/config.mk`; the
-sequencer takes `syn/constraints.sdc` and the engine `syn/rlc_constraints.sdc`.
-Each routes in a few minutes.
+The interference block's results are listed below. The figures of merit are
+defined in its specification, section 12, and measured with the default
+settings of section 11.
+
+| Target | Requirement | Measured | Make target |
+|--------|-------------|----------|-------------|
+| Output vectors, masks, tags and chirp reports bit-exact, each vector in the cycle of the ready rule | equal to the model | 97 of 97 runs in all three modes, 44 tests in each build and 9 runs from a random initial state | `make test` (rim bench) |
+| Detection of samples whose burst high-passed magnitude exceeds three times the clean rms, bursts at least 15 dB above it | at least 99% over 1,000 bursts | large build: 99.97% without tones (1,051 bursts), 99.83% with tones (1,096 bursts); small build: 98.19% and 94.82% (known issue) | `make test` (rim_scene rim_detect) |
+| False masking on chirps without bursts | at most 0.1% | 0.097% (large), 0.018% (small) without tones, 0 with tones | `make test` (rim_scene rim_false_mask) |
+| Noise floor against the burst-free chirp through the same mask and taper | within 3 dB | worst 17.0 dB (large), 15.4 dB (small); 40 of 1,600 and 54 of 800 chirp channels above 3 dB, mean 0.2 dB (known issue) | `make test` (rim_scene rim_suppress) |
+| Tones against the same reference | within 0.5 dB | worst 12.8 dB (large), 13.0 dB (small), 29 of 7,000 and 47 of 3,500 tones above 0.5 dB (known issue) | `make test` (rim_scene rim_suppress) |
+| Tone loss where bursts cover at most 5% | at most 1.5 dB | worst 4.9 dB (large), 3.1 dB (small), mean 0.5 dB (known issue) | `make test` (rim_scene rim_suppress) |
+| Control: floor without suppression | at least 10 dB higher | 33.0 dB (large), 32.8 dB (small) | `make test` (rim_scene rim_suppress) |
+| 1,000 back-to-back chirps at one vector a cycle | no vector lost, equal to the model | 510,812 vectors, none lost, bit-exact, both builds | `make test` (rim_scene rim_throughput) |
+| Large sequencer's ADC window and strobe driving the block, profile change on every chirp | equal to the model | bit-exact and on the ready rule at ADC_DIV 1, 2 and 3 (55,296, 34,560 and 27,648 vectors) | `make test` (rim_int_div1, rim_int_div2, rim_int_div3) |
+| Level lock after a step up of the signal with LEVEL_CARRY | ended by the STARVE rule | large build: masked vectors per chirp 1,024, 14, then 0; small build: 1,024, 1,024, 89, then 0 (known issue) | `make test` (rim_scene rim_level_step) |
+| RTL line and branch coverage | 90% each | 99.7% of 966 lines, 99.5% of 912 branches, all 36 cover points hit | `make coverage` |
+| Mutants (deliberate test bugs on copies of the RTL) | every one killed, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
+| Formal proofs at small sizes | proved | 2 of 2 proved by k-induction: the store's launch order, data, held count and drain bound at a 16-vector store, and at the top level (NUM_RX 2, DEPTH 16, DELAY 7, APPLY_GAP 32) nothing lost, duplicated or reordered, one output a cycle, the latency bound from the close and no vector processed with a replaced settings copy | `make formal` |
+| Routed timing at 600 MHz, large build | no negative slack | setup +302.3 ps (WC), +514.2 ps (BC); hold +40.9 ps (WC), +12.5 ps (BC) | `make pnr` |
+| Routed timing at 600 MHz, small build | no negative slack | setup +124.8 ps (WC), +399.1 ps (BC); hold +41.1 ps (WC), +10.6 ps (BC) | `make pnr` |
+| Routing | every net routed, no DRC violation | all nets routed, 0 router DRC violations, both builds | `make pnr` |
+| Equivalence of the routed netlist | proved | equivalent, both builds | `make pnr` |
+| Gate-level runs | pass | smoke test and reset from X pass on the synthesized and routed netlists, both builds | `make pnr` |
+| Synthesis, large build | | 30,999 cells, 6,443 flops, 1 register-file macro, worst setup slack -26.2 ps (known issue) | `make synth` |
+| Layout, large build | | 33,098 cells, 4,868 um2 of cells in an 11,612 um2 core | `make pnr` |
+
+Every build of the three blocks is laid out whole from one `syn/config.mk`;
+the sequencer takes `syn/constraints.sdc`, the engine
+`syn/rlc_constraints.sdc` and the interference block
+`syn/rim_constraints.sdc`. Each routes in a few minutes to a quarter of an
+hour.
 
 ## Known Issues
 
 | Issue | Reason |
 |-------|--------|
-| The sequencer's synthesis summary shows a worst setup slack of -46.6 ps (TNS -370.5 ps) for the large build, in the power sequencer's request times | The summary uses ideal clocks and fan-out wire estimates before repair, while synthesis sizes against its own layout estimate. Two rounds of RTL fixes took the worst path from -136 ps. The routed design meets timing at both corners (`make pnr`). |
-| Hold margin at the fast corner is 11.7 ps to 15.6 ps in the four builds | Positive, but thin. |
-| Chain alignment with -50 ps asymmetry on every hop reaches 241.7 ps in 100 seeds, 8.3 ps under the target | Its mean worst error is about 19 ps above that of the +50 ps chain, which points to a small bias per hop that has not been traced. |
+| The synthesis summaries show a negative worst setup slack for the large builds: -92.3 ps (TNS -3,458 ps) for the sequencer, in the power sequencer's request times, -19.1 ps for the engine and -26.2 ps for the interference block, in the store's per-slot chirp records | The summary uses ideal clocks and fan-out wire estimates before repair, while synthesis sizes against its own layout estimate, and the figure moves between runs (the sequencer's synthesis inside `make pnr` gives -46.6 ps on the same RTL). Two rounds of RTL fixes took the sequencer's worst path from -136 ps. Every routed build meets timing at both corners (`make pnr`). |
+| Hold margin at the fast corner is 10.6 ps to 14.7 ps in the six builds | Positive, but thin. |
+| Chain alignment with 50 ps of asymmetry on every hop of an eight-device chain reaches 215.7 ps in 100 seeds, 34 ps under the target | 175 ps of it is the asymmetry part, which a round-trip measurement cannot see (interface specification, section 9.6). The rest is estimation noise, about 19 ps rms at device 7. |
 | ABORT on a master does not recall an FS symbol already scheduled for launch | Slaves then start that frame, so ABORT is given to every device of a chain. |
 | The gate-level runs are zero-delay, with one test each | No timing-annotated simulation is run. |
 | The engine's node 0 settles near 39,000 FCW units in the convergence tests, past the 16-bit range of `i_err` | The error saturates at ramp starts, before the span the figure measures. The tests scale their sweep rates with the loop bandwidth to stay inside the range. |
 | The engine's learning is stable only for LEAD a little above the PLL's pure delay (about 55 cycles in the model); LEAD 110 diverges with the 2 MHz loop | A property of the learning rule with the PLL model, documented in the engine's specification, section 10. The tests use settings inside the stable range. |
-| The equivalence check of the engine's routed netlists gives no answer (exit 2) in both builds, so `make pnr` fails that step for them | Two attempts: the job as used for the sequencer, and the same job with the reset named. Each used the whole 1,200 s budget and left about 4,000 registers of the reference unrelated, most of them registers without a reset. The engine's gate-level smoke and reset-from-X runs pass on the routed netlists. |
 | Five of the engine's mutants are excused as equivalent on proofs run once with eqy (`dv/mutants/equiv/prove`), which `make mutants` does not rerun | The proofs run from reset with SymbiYosys's PDR engine and take minutes each. Whether the team's equivalence checker can prove such RTL-to-RTL cases was not tried. Two further mutants, 6 and 10, are waived: both change a reset value that is loaded before it is read, but their proofs at the engine's top did not finish. |
 | An engine table access always takes at least 4 wait states | Within the specification's 2 to 16, because the request is registered before the RAM. |
+| The interference block's small build detects 98.19% (no tones) and 94.82% (with tones) of the strong burst samples, against 99% | Its two channels must both hit for a joint detection. A sweep of THR_MULT, PRE and POST reached at best 99.82% and 98.90% (THR_MULT 28, PRE and POST 10, false masking 0.084%); no set with two votes meets every target of the small build. |
+| The interference block misses the floor, tone and tone-loss figures of suppression in both builds (worst 17.0 dB, 12.8 dB and 4.9 dB in the large build) | Two attempts: bursts against the noise rms, then against the clean high-passed rms as the specification now states. Long bursts sweep slowly through zero frequency, where the second-order difference is small, and leave up to about 20 unmasked vectors in mid-burst that PRE and POST of 3 cannot bridge; PRE and POST of 12 give 0.0 dB but raise false masking past its limit. Tone loss comes from the zeroed 40 dB leakage line spreading into weak tones. The control figure is met. |
+| The interference block's false masking in the large build measures 0.083% to 0.097% over five seeds, against 0.1% | Met, with a thin margin. The level estimate's error raises the two-vote rate by about half over the Gaussian figure of the specification's section 11. |
+| In the small build of the interference block a level lock lasts two chirps of 1,024 vectors before the STARVE rule ends it | An occasional vector on which one channel misses is clean and restarts that channel's count. The large build recovers within one chirp. |
+| The register-file macro's pins are taken as ren_in and wen_in active high and wmask_in bits of one writing | The platform's Liberty file does not state the polarity and it ships no simulation model, so the model in `dv/models` follows that reading. |
+| The chain test chain_reset_mid fails in the Verilator coverage build, from a zero start and from a random one, and is a known issue there | After the mid-round reset the first ID read returns 0 on one or two devices in Verilator only. The same runs pass in the simulator. The cause has not been traced. |
