@@ -139,13 +139,13 @@ the block's specification and the test or run that covers it.
    IR-2  A change during a 1,000-vector chirp, then 5-vector   High     An APPLY write commits the shadow, and the     rim apply_dense, apply_random,
          chirps, and a second change during the first of them.          change takes effect at the first chirp start   apply_spacing, pending;
          With "wait until the previous change reached the               at least 128 accepted vectors after the        formal fw_rim_stream
-         output" it lands on chirp 26 at one vector a cycle and         previous one took effect; shadow and two
-         on chirp 13 at one vector in two cycles                        active copies
+         output" it lands on chirp 26 at one vector a cycle             previous one took effect; shadow and two
+         and on chirp 13 at one vector in two cycles                    active copies
    IR-3  A centred 100-vector burst at 40 dB in a 1,000-vector High     The suppressed chirp is compared with the      rim_scene rim_suppress
          chirp. The 89 masked vectors carry 17.7% of the Hann           burst-free chirp through the same mask and
          window's sum, so every tone loses 1.7 dB, and a                taper; the 1.5 dB tone-loss limit applies to
-         20-vector burst at 10 dB raises the unsuppressed floor         bursts covering at most 5%; suppression chirps
-         by only 0.4 dB, so the control check fails                     carry bursts of 30 dB or more
+         20-vector burst at 10 dB raises the unsuppressed               bursts covering at most 5%; suppression chirps
+         floor by only 0.4 dB, so the control check fails               carry bursts of 30 dB or more
    IR-4  Small build, DIFF_ORDER 2. A 20 dB tone sets a level  High     Burst levels and the three-times criterion are rim_scene rim_detect,
          of about 18 sigma, so detecting a 15 dB burst needs            stated against the rms of the clean            rim_false_mask
          THR_MULT of 22 or less, which hits on 2.9% of vectors          high-passed signal, tones included, and the

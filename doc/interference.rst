@@ -523,8 +523,8 @@ Requests that meet on one resource resolve as listed in the following table.
    ================================================ ================================================
    Meeting                                          Outcome
    ================================================ ================================================
-   APPLY ``o_pready`` and a chirp start in one cycle The chirp start takes the change, if the
-                                                    APPLY_GAP condition holds (6.2)
+   APPLY ``o_pready`` and a chirp start presented   The chirp start takes the change, if the
+   in one cycle                                     APPLY_GAP condition holds (6.2)
    Settings write while a change is pending         Refused
    Chirp report and a counter clear in one cycle    The counter reads the report's contribution
    Tag error and TAG_COUNT clear in one cycle       TAG_COUNT reads 1
