@@ -563,12 +563,12 @@ detections, are listed in the following table for both builds.
 
 .. table:: Hit rates of the default settings on Gaussian noise
 
-   ===== ============================ ================== ====================
-   Build Detection rate per vector    Mask window        Masked vectors
-   ===== ============================ ================== ====================
-   Large 1 - P(0 or 1 of 4 hit) = 8.7e-5 7 vectors      0.061%
-   Small p^2 = 1.5e-5                 7 vectors          0.010%
-   ===== ============================ ================== ====================
+   ===== ================================= =========== ==============
+   Build Detection rate per vector         Mask window Masked vectors
+   ===== ================================= =========== ==============
+   Large 1 - P(0 or 1 of 4 hit) = 8.7e-5   7 vectors   0.061%
+   Small p^2 = 1.5e-5                      7 vectors   0.010%
+   ===== ================================= =========== ==============
 
 A block of 256 vectors estimates the level with a relative error of about
 4.7% rms. With two votes this raises the rates above by about half, and the
