@@ -301,24 +301,25 @@ csync_dup_echo.
 3.3 Results
 -----------
 
-The coverage of the current lists of the sequencer's three benches, 230 runs
-that all pass, is given in the following table. Every cover point is hit.
+The coverage of the current lists of the sequencer's three benches, 238 runs
+that pass and five chain_reset_mid lines that are known issues in this build
+(section 6.3), is given in the following table. Every cover point is hit.
 
 .. table:: Line and branch coverage
 
    ======= ============ ======= ============ ========
    Unit    Lines        Share   Branches     Share
    ======= ============ ======= ============ ========
-   cfg     645/651      99.1%   732/741      98.8%
-   csync   422/422      100.0%  492/493      99.8%
+   cfg     646/651      99.2%   733/741      98.9%
+   csync   422/422      100.0%  493/493      100.0%
    lib     34/34        100.0%  48/48        100.0%
    pwr     195/196      99.5%   234/236      99.2%
-   ramp    125/128      97.7%   149/153      97.4%
-   sched   285/286      99.7%   327/329      99.4%
+   ramp    127/128      99.2%   151/153      98.7%
+   sched   286/286      100.0%  329/329      100.0%
    tbase   85/85        100.0%  94/94        100.0%
    top     12/12        100.0%  12/12        100.0%
-   txrx    95/101       94.1%   116/124      93.5%
-   total   1898/1915    99.1%   2204/2230    98.8%
+   txrx    97/101       96.0%   119/124      96.0%
+   total   1904/1915    99.4%   2213/2230    99.2%
    ======= ============ ======= ============ ========
 
 3.4 Deep-Idle Toggle Rate
@@ -427,7 +428,7 @@ following table. Each prints its figures as METRIC lines.
 ``make coverage`` measures the engine on its own RTL (``rtl/rlc``) over its
 three benches, with the cover points of ``dv/rlc/fw_rlc_cover.sv`` and the
 exclusions of ``lint/rlc_coverage_waivers``, each with its reason. The
-current figures are 100% of 924 lines and 100% of 1,049 branches after five
+current figures are 100% of 987 lines and 100% of 1,121 branches after five
 exclusions, and all 29 cover points hit (``make coverage``).
 
 The engine's 30 mutants are in ``dv/mutants/rlc_mutants.tsv``, drawn by the

@@ -240,7 +240,7 @@ target that produced it. The sequencer's results come first.
 | Routing | every net routed, no DRC violation | all nets routed, 0 router DRC violations, both builds | `make pnr` |
 | Equivalence of the routed netlist | proved | equivalent, both builds | `make pnr` |
 | Gate-level runs | pass | smoke test and reset from X pass on the synthesized and routed netlists, both builds | `make pnr` |
-| RTL line and branch coverage | 90% each | 99.1% of lines, 98.8% of branches, all 18 cover points hit | `make coverage` |
+| RTL line and branch coverage | 90% each | 99.4% of 1,915 lines, 99.2% of 2,230 branches, all 18 cover points hit | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) | every one killed, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
 | Formal proofs at small sizes | proved | 5 of 5 proved by k-induction | `make formal` |
 | Synthesis, large build | | 72,150 cells, 18,314 flops, 4 RAM macros, worst setup slack -92.3 ps (known issue) | `make synth` |
@@ -255,7 +255,7 @@ The calibration engine's results are listed below.
 | Nominal error over the calibrated span, two profiles interleaved, within 64 learning ramps | at least 20 dB lower | 34.4 dB (300 kHz loop), 27.5 dB (1 MHz), 28.9 dB (2 MHz), worst profile of each run | `make test` (rlc_conv_300k, rlc_conv_1m, rlc_conv_2m) |
 | 1,000 learning ramps with measurement noise | stay converged, no node saturates | 25.5 dB at the worst checkpoint, NSAT_COUNT 0 | `make test` (rlc_conv_noise) |
 | Large sequencer driving the engine through its tag | 20 dB as above | 26.7 dB (idles of one and two ticks), 26.6 dB with one-tick idles between profiles | `make test` (rlc_int_conv, rlc_int_b2b) |
-| RTL line and branch coverage | 90% each | 100% of 924 lines, 100% of 1,049 branches, all 29 cover points hit | `make coverage` |
+| RTL line and branch coverage | 90% each | 100% of 987 lines, 100% of 1,121 branches, all 29 cover points hit | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) | every one killed, at most two waived | 23 of 30 killed, 5 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Formal proofs at small sizes | proved | 4 of 4 proved by k-induction (FIFO at depth 40, table bound, playback contract, learning node order) | `make formal` |
 | Routed timing at 600 MHz, large build | no negative slack | setup +196.4 ps (WC), +429.2 ps (BC); hold +49.2 ps (WC), +14.7 ps (BC) | `make pnr` |
