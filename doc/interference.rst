@@ -437,10 +437,10 @@ marked S. Bits not listed read as zero.
    0x010     DETECT        RW S   0x221        [0] JOINT, [6:4] VOTES, [9:8] DIFF_ORDER (1 or 2)
    0x014     LEVEL_CTRL    RW S   0x108        [3:0] LEVEL_SHIFT (3 to 10), [8] LEVEL_CARRY
    0x018     LEVEL_INIT    RW S   0x3FFFF      [17:0] initial level
-   0x01C     THR_MULT      RW S   29           [7:0] threshold factor in eighths
+   0x01C     THR_MULT      RW S   31           [7:0] threshold factor in eighths
    0x020     THR_FLOOR     RW S   8            [17:0] threshold floor
    0x024     CLIP_LEVEL    RW S   0            [15:0] clip level, 0 disables the clip test
-   0x028     MASK          RW S   0x80303      [5:0] PRE, [15:8] POST, [21:16] TAPER
+   0x028     MASK          RW S   0x80C0C      [5:0] PRE, [15:8] POST, [21:16] TAPER
    0x02C     HEAVY_LIMIT   RW S   64           [15:0] masked vectors above which HEAVY is set
    0x030     APPLY         WO     0            [0] APPLY
    0x034     STATUS        RO     see text     [0] PENDING, [1] OPEN, [2] BUSY, [5:4] MODE in effect
@@ -555,9 +555,9 @@ MODE set to SUPPRESS. The targets of section 12 are measured with them.
 
 On white Gaussian noise of rms sigma, second-order differences have the rms
 sigma_y = sqrt(6) sigma, and the level, the mean of \|y\|, tends to
-sqrt(2 / pi) sigma_y = 0.798 sigma_y. With THR_MULT 29 the threshold is
-29 / 8 x 0.798 = 2.89 sigma_y, and one channel hits on a fraction
-p = 2 Q(2.89) = 0.38% of vectors. With JOINT set and VOTES 2 the hit rates
+sqrt(2 / pi) sigma_y = 0.798 sigma_y. With THR_MULT 31 the threshold is
+31 / 8 x 0.798 = 3.09 sigma_y, and one channel hits on a fraction
+p = 2 Q(3.09) = 0.20% of vectors. With JOINT set and VOTES 2 the hit rates
 and the share of masked vectors, about (PRE + POST + 1) times the rate of
 detections, are listed in the following table for both builds.
 
@@ -566,15 +566,18 @@ detections, are listed in the following table for both builds.
    ===== ================================= =========== ==============
    Build Detection rate per vector         Mask window Masked vectors
    ===== ================================= =========== ==============
-   Large 1 - P(0 or 1 of 4 hit) = 8.7e-5   7 vectors   0.061%
-   Small p^2 = 1.5e-5                      7 vectors   0.010%
+   Large 1 - P(0 or 1 of 4 hit) = 2.4e-5   25 vectors  0.059%
+   Small p^2 = 3.9e-6                      25 vectors  0.010%
    ===== ================================= =========== ==============
 
 A block of 256 vectors estimates the level with a relative error of about
 4.7% rms. With two votes this raises the rates above by about half, and the
-false-masking test measures up to 0.097% in the large build (section 12). Tones raise the rms of
-the clean high-passed signal but not its tails, so the rates above are the
-worst case of a scene without bursts.
+false-masking test measures up to 0.083% in the large build (section 12).
+The wide mask window of PRE and POST 12 bridges the stretch of a long burst
+that sweeps slowly through zero frequency, where its second-order difference
+is small, and the higher threshold pays for the wider window. Tones raise the
+rms of the clean high-passed signal but not its tails, so the rates above are
+the worst case of a scene without bursts.
 
 12 Testbench Scene and Figures of Merit
 =======================================

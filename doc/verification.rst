@@ -785,53 +785,48 @@ by the test list.
 5.6 Scene Results
 -----------------
 
-The figures measured with the default settings are listed in the following
-table. Seeds are those of the test list.
+The figures measured with the default settings (THR_MULT 31, PRE and POST
+12) are listed in the following table. Seeds are those of the test list.
 
 .. table:: Figures with the default settings
 
    ============== ===== ========================================== ===========
    Figure         Build Measured                                   Target
    ============== ===== ========================================== ===========
-   Detection      Large 99.97% without tones (1,051 bursts),       >= 99%
-                        99.83% with tones (1,096 bursts)
-   Detection      Small 98.19% without tones, 94.82% with tones    >= 99%
-   False masking  Large 0.097% without tones, 0 with tones         <= 0.1%
-   False masking  Small 0.018% without tones, 0 with tones         <= 0.1%
-   Floor          Large worst 17.0 dB, mean 0.2 dB, 40 of 1,600    <= 3 dB
-                        chirp channels above 3 dB
-   Floor          Small worst 15.4 dB, mean 0.6 dB, 54 of 800      <= 3 dB
-                        chirp channels above 3 dB
-   Tones          Large worst 12.8 dB, 29 of 7,000 above 0.5 dB    <= 0.5 dB
-   Tones          Small worst 13.0 dB, 47 of 3,500 above 0.5 dB    <= 0.5 dB
-   Tone loss      Large worst 4.9 dB, mean 0.5 dB                  <= 1.5 dB
-   Tone loss      Small worst 3.1 dB, mean 0.5 dB                  <= 1.5 dB
-   Control        Large 33.0 dB                                    >= 10 dB
-   Control        Small 32.8 dB                                    >= 10 dB
+   Detection      Large 99.99% without tones (1,051 bursts),       >= 99%
+                        99.95% with tones (1,096 bursts)
+   Detection      Small 99.65% without tones, 98.14% with tones    >= 99%
+   False masking  Large 0.083% without tones, 0 with tones         <= 0.1%
+   False masking  Small 0.019% without tones, 0 with tones         <= 0.1%
+   Floor          Large worst 0.0 dB over 1,600 chirp channels     <= 3 dB
+   Floor          Small worst 0.0 dB over 800 chirp channels       <= 3 dB
+   Tones          Large worst 0.0 dB over 7,000 tones              <= 0.5 dB
+   Tones          Small worst 0.0 dB over 3,500 tones              <= 0.5 dB
+   Tone loss      Large worst 3.8 dB, mean 0.8 dB                  <= 1.5 dB
+   Tone loss      Small worst 2.9 dB, mean 0.7 dB                  <= 1.5 dB
+   Control        Large 33.2 dB                                    >= 10 dB
+   Control        Small 33.1 dB                                    >= 10 dB
    Throughput     Both  0 of 510,812 vectors lost                  0
    Level step     Large lock ended within the first chirp          third chirp
-                        (1,024 and 14 vectors masked, then none)
-   Level step     Small lock ended in the third chirp (1,024,      third chirp
-                        1,024 and 89 vectors masked, then none)
+                        (1,024 and 23 vectors masked, then none)
+   Level step     Small lock ended within the first chirp          third chirp
+                        (1,024 and 22 vectors masked, then none)
    ============== ===== ========================================== ===========
 
-In the suppression chirps the block masks nearly every strong burst sample
-(99.99% in the large build, 99.65% in the small one). The floor and tone
-misses come from long bursts. Their sweep crosses zero frequency slowly,
-where the second-order difference is small, and leaves a gap of up to about
-20 vectors in the middle of the burst that a PRE and POST of 3 cannot
-bridge. With PRE and POST of 12 the large build meets the floor and tone
-targets exactly (worst 0.0 dB), at a mask window that would break the
-false-masking target. The tone loss is set by the leakage line. Zeroed with
-the masked samples, it spreads over weak low tones, and the output equals
-the reference there. The same tone alone, through the same mask and taper,
-loses at most 1.7 dB.
+The defaults were THR_MULT 29 with PRE and POST 3 at first. With them the
+floor and tone figures missed (worst 17.0 dB and 12.8 dB in the large build),
+because long bursts sweep slowly through zero frequency, where the
+second-order difference is small, and leave a gap of up to about 20 vectors
+in mid-burst that a PRE and POST of 3 cannot bridge. PRE and POST of 12
+bridge it, and THR_MULT 31 pays for the wider window on false masking. The
+tone loss is set by the leakage line. Zeroed with the masked samples, it
+spreads over weak low tones, and the output equals the reference there. The
+same tone alone, through the same mask and taper, loses at most 2.5 dB.
 
-In the small build both channels must hit, which the default THR_MULT of 29
-allows on too few samples of a burst. The best settings found for the small
-build are listed in the following table. LEVEL_SHIFT of 9 or 10 leaves the
-level at LEVEL_INIT in chirps of 512 vectors, because a partial block is
-discarded at every chirp start.
+In the small build both channels must hit. The best settings found for the
+small build in a sweep with the earlier defaults are listed in the following
+table. LEVEL_SHIFT of 9 or 10 leaves the level at LEVEL_INIT in chirps of 512
+vectors, because a partial block is discarded at every chirp start.
 
 .. table:: Small build detection with other settings
 
@@ -846,9 +841,7 @@ discarded at every chirp start.
    ======== === ==== ============= ============= ==============
 
 No set of VOTES 2 meets both the detection and the false-masking targets in
-the small build. With two channels the starvation count is restarted by the
-few vectors on which one channel misses, so after a step up of the signal
-the level rises only block by block and the lock lasts 2,137 vectors.
+the small build.
 
 5.7 Integration Bench
 ---------------------

@@ -104,10 +104,10 @@
 #define FW_RIM_DETECT_RESET         0x221u
 #define FW_RIM_LEVEL_CTRL_RESET     0x108u
 #define FW_RIM_LEVEL_INIT_RESET     0x3FFFFu
-#define FW_RIM_THR_MULT_RESET       29u
+#define FW_RIM_THR_MULT_RESET       31u
 #define FW_RIM_THR_FLOOR_RESET      8u
 #define FW_RIM_CLIP_LEVEL_RESET     0u
-#define FW_RIM_MASK_RESET           0x80303u
+#define FW_RIM_MASK_RESET           0x80C0Cu
 #define FW_RIM_HEAVY_LIMIT_RESET    64u
 #define FW_RIM_LEVEL_RESET          0x3FFFFu
 

@@ -57,7 +57,7 @@ enum { EV_WRITE, EV_REPORT, EV_TAG, EV_TAKE };
 enum { PRIO_WRITE = 0, PRIO_EVENT = 1 };
 
 static const uint32_t setting_reset[NUM_SETTINGS] = {
-  0, 0xF, 0x221, 0x108, 0x3FFFF, 29, 8, 0, 0x80303, 64
+  0, 0xF, 0x221, 0x108, 0x3FFFF, 31, 8, 0, 0x80C0C, 64
 };
 static const uint32_t setting_bits[NUM_SETTINGS] = {
   0x3, 0xF, 0x371, 0x10F, 0x3FFFF, 0xFF, 0x3FFFF, 0xFFFF, 0x3FFF3F, 0xFFFF

@@ -116,7 +116,7 @@ module tb_rim_int #(
   localparam int unsigned RIM_CHIRP_COUNT = 'h040;
   localparam int unsigned RIM_TAG_COUNT   = 'h054;
   localparam int unsigned MODE_SUPPRESS   = 2;
-  localparam int unsigned MASK_RESET      = 'h80303;
+  localparam int unsigned MASK_RESET      = 'h80C0C;
   // verilog_format: on
 
   // ==========================================================================
@@ -619,7 +619,7 @@ module tb_rim_int #(
     rim_wr(RIM_DETECT, 'h221);
     rim_wr(RIM_LEVEL_CTRL, 'h108);
     rim_wr(RIM_LEVEL_INIT, 'h3FFFF);
-    rim_wr(RIM_THR_MULT, 29);
+    rim_wr(RIM_THR_MULT, 31);
     rim_wr(RIM_THR_FLOOR, 8);
     rim_wr(RIM_CLIP_LEVEL, 0);
     rim_wr(RIM_MASK, MASK_RESET);

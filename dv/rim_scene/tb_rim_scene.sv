@@ -123,10 +123,10 @@ module tb_rim_scene #(
   localparam int unsigned DETECT_RESET    = 'h221;
   localparam int unsigned LEVEL_CTRL_RESET = 'h108;
   localparam int unsigned LEVEL_INIT_RESET = 'h3FFFF;
-  localparam int unsigned THR_MULT_RESET  = 29;
+  localparam int unsigned THR_MULT_RESET  = 31;
   localparam int unsigned THR_FLOOR_RESET = 8;
   localparam int unsigned CLIP_RESET      = 0;
-  localparam int unsigned MASK_RESET      = 'h80303;
+  localparam int unsigned MASK_RESET      = 'h80C0C;
   localparam int unsigned HEAVY_RESET     = 64;
 
   // Scoring flags and figures (fw_rim_scene.h)

@@ -154,11 +154,11 @@ package fw_rim_pkg;
   localparam logic [RIM_SHIFT_W-1:0]    RIM_RST_LEVEL_SHIFT = 4'd8;
   localparam logic                      RIM_RST_LEVEL_CARRY = 1'b1;
   localparam logic [RIM_LEVEL_W-1:0]    RIM_RST_LEVEL_INIT  = 18'h3FFFF;
-  localparam logic [RIM_MULT_W-1:0]     RIM_RST_THR_MULT    = 8'd29;
+  localparam logic [RIM_MULT_W-1:0]     RIM_RST_THR_MULT    = 8'd31;
   localparam logic [RIM_LEVEL_W-1:0]    RIM_RST_THR_FLOOR   = 18'd8;
   localparam logic [RIM_CLIP_W-1:0]     RIM_RST_CLIP_LEVEL  = 16'd0;
-  localparam logic [RIM_PRE_W-1:0]      RIM_RST_PRE         = 6'd3;
-  localparam logic [RIM_POST_W-1:0]     RIM_RST_POST        = 8'd3;
+  localparam logic [RIM_PRE_W-1:0]      RIM_RST_PRE         = 6'd12;
+  localparam logic [RIM_POST_W-1:0]     RIM_RST_POST        = 8'd12;
   localparam logic [RIM_TAPER_W-1:0]    RIM_RST_TAPER       = 6'd8;
   localparam logic [RIM_RPT_W-1:0]      RIM_RST_HEAVY_LIMIT = 16'd64;
 
