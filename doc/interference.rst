@@ -233,7 +233,8 @@ For every vector n that it sees it takes the following steps, in this order.
 3. The threshold T_c, the hit and the detection of vector n are formed from
    L_c (4.4, 4.5).
 4. Vector n is clean for channel c when channel c is enabled, n >= DIFF_ORDER,
-   and no detection of channel c lies in [n - POST, n] of the same chirp. A
+   and no detection of channel c lies in [n - H, n] of the same chirp, where
+   H = max(POST, GAP) is the hold-off of the level. A
    clean vector adds h_c[n] to the block sum of channel c and one to its
    count. When the count reaches 2^LEVEL_SHIFT the block is complete. Its
    result, sum >> LEVEL_SHIFT, becomes pending, and the sum and count restart
@@ -250,7 +251,11 @@ So vector k + LAG of the seen sequence is the first to use a block completed
 at vector k, whether or not a chirp started in between, unless step 1 of a
 chirp without LEVEL_CARRY discarded it. A block has at least eight vectors,
 so no second result is ever pending. A burst never raises its own threshold,
-because its vectors and the POST vectors after each detection are not clean.
+because its vectors and the H vectors after each detection are not clean.
+The hold-off covers GAP as well as POST because the level cannot see a
+bridge (5.1) that lies ahead of it. With it, the vectors in the hole of a
+burst are not clean, so the hole never raises the threshold and never grows
+past GAP by its own doing.
 A partial block is discarded at every chirp start.
 
 A level far below the signal detects on most vectors, which are then not
@@ -259,7 +264,7 @@ the signal steps up between chirps with LEVEL_CARRY set, or when LEVEL_INIT
 is set too low. Step 5 ends it: after STARVE vectors without a clean one the
 channel takes the largest level, sees no hit, and sets its level from the
 signal with its next block. STARVE is far longer than any burst with its
-POST extension, so a burst never triggers it. The reset value of LEVEL_INIT
+hold-off, so a burst never triggers it. The reset value of LEVEL_INIT
 is the largest level for the same reason: the first block after reset sees
 no hit and sets the level from the signal.
 
@@ -296,8 +301,30 @@ is detected and every sample passes unchanged.
 
 In DETECT and SUPPRESS mode sample n of channel c is masked when a detection
 of channel c lies in [n - POST, n + PRE] of the same chirp (PRE 0 to 63, POST
-0 to 255). A masked run never crosses a chirp boundary. In BYPASS mode no
-sample is masked. ``o_smp_mask`` carries the mask bits in every mode.
+0 to 255), or when it is bridged. Sample n of channel c is bridged when
+channel c has detections at j1 and j2 of the same chirp with
+
+  j1 < n < j2 and j2 - j1 <= GAP (GAP 0 to 63).
+
+With JOINT set the detections are the joint ones of section 4.5. A masked run
+never crosses a chirp boundary, so a detection of the next chirp never closes
+a bridge. In BYPASS mode no sample is masked. ``o_smp_mask`` carries the mask
+bits in every mode.
+
+An interfering sweep crosses zero frequency near the middle of its burst,
+where its high-passed magnitude falls below the threshold and leaves a hole
+in the detections. The bridge closes that hole, so PRE and POST need cover
+only the rising and falling edges of a burst and the mask stays close to the
+burst's own length. Every sample between j1 and j2 lies within PRE + POST + 1
+of one of them, unless j2 - j1 >= PRE + POST + 2, so a GAP of at most
+PRE + POST + 1 leaves the mask as it is (the level's hold-off of 4.3 still
+uses it). GAP cannot tell a hole from the clean stretch between two bursts,
+and two detections up to GAP apart are always joined.
+
+A bridged sample is masked for every purpose: the output (5.3), the mask bit,
+the taper distance (5.2) and the chirp report (5.4). Because it always lies
+between two detections, which are masked themselves, it never changes the
+distance d of an unmasked sample.
 
 5.2 Taper
 ---------
@@ -430,7 +457,7 @@ marked S. Bits not listed read as zero.
    ========= ============= ====== ============ ===================================================
    Offset    Name          Access Reset        Fields
    ========= ============= ====== ============ ===================================================
-   0x000     ID            RO     0x52490100   [31:16] 0x5249, [15:8] major 1, [7:0] minor 0
+   0x000     ID            RO     0x52490101   [31:16] 0x5249, [15:8] major 1, [7:0] minor 1
    0x004     BUILD         RO     build        [2:0] NUM_RX
    0x008     MODE          RW S   0            [1:0] MODE: 0 BYPASS, 1 DETECT, 2 SUPPRESS
    0x00C     CH_EN         RW S   all          [NUM_RX-1:0] channel enables
@@ -440,7 +467,8 @@ marked S. Bits not listed read as zero.
    0x01C     THR_MULT      RW S   31           [7:0] threshold factor in eighths
    0x020     THR_FLOOR     RW S   8            [17:0] threshold floor
    0x024     CLIP_LEVEL    RW S   0            [15:0] clip level, 0 disables the clip test
-   0x028     MASK          RW S   0x80C0C      [5:0] PRE, [15:8] POST, [21:16] TAPER
+   0x028     MASK          RW S   0x80C0C      [5:0] PRE, [15:8] POST, [21:16] TAPER,
+                                               [29:24] GAP
    0x02C     HEAVY_LIMIT   RW S   64           [15:0] masked vectors above which HEAVY is set
    0x030     APPLY         WO     0            [0] APPLY
    0x034     STATUS        RO     see text     [0] PENDING, [1] OPEN, [2] BUSY, [5:4] MODE in effect
@@ -629,3 +657,9 @@ The figures and their targets are listed in the following table.
                   reference                                                            higher
    Throughput     1,000 back-to-back chirps at one vector a cycle, vectors lost        0
    ============== ==================================================================== ==========
+
+Tone loss is also reported, without a target, for each tone alone passed
+through the same mask and taper, with no noise, no leakage tone and no other
+tone. The mask alone sets that figure, while the figure of the table also
+holds the leakage tone that the mask edges spread into the other bins, so
+the two together show what the mask length costs.
