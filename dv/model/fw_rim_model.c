@@ -30,7 +30,7 @@
 #define LEVEL_MASK     0x3FFFFu
 #define PI             3.14159265358979323846
 
-#define ID_VALUE       FW_RIM_ID_RESET
+#define ID_VALUE       0x52490101u
 
 #define REG_ID           FW_RIM_REG_ID
 #define REG_BUILD        FW_RIM_REG_BUILD
@@ -56,11 +56,21 @@ enum { IRQ_INTERFERED = 0, IRQ_HEAVY = 1, IRQ_TAG_ERROR = 2, IRQ_ALL = 7 };
 enum { EV_WRITE, EV_REPORT, EV_TAG, EV_TAKE };
 enum { PRIO_WRITE = 0, PRIO_EVENT = 1 };
 
-static const uint32_t setting_reset[NUM_SETTINGS] = {
-  0, 0xF, 0x221, 0x108, 0x3FFFF, 31, 8, 0, 0x80C0C, 64
+/* Reset values of the settings registers, one row per build. A build
+   without a row takes the first one, and CH_EN keeps only its channels. */
+typedef struct {
+  int      num_rx;
+  uint32_t value[NUM_SETTINGS];
+} reset_row_t;
+
+static const reset_row_t reset_table[] = {
+  /* NUM_RX   MODE  CH_EN  DETECT  LEVEL_CTRL  LEVEL_INIT  THR_MULT  THR_FLOOR  CLIP  MASK       HEAVY_LIMIT */
+  { 4,      { 0,    0xF,   0x221,  0x108,      0x3FFFF,    31,       8,         0,    0x0080C0C, 64 } },
+  { 2,      { 0,    0x3,   0x221,  0x108,      0x3FFFF,    31,       8,         0,    0x0080C0C, 64 } },
 };
+
 static const uint32_t setting_bits[NUM_SETTINGS] = {
-  0x3, 0xF, 0x371, 0x10F, 0x3FFFF, 0xFF, 0x3FFFF, 0xFFFF, 0x3FFF3F, 0xFFFF
+  0x3, 0xF, 0x371, 0x10F, 0x3FFFF, 0xFF, 0x3FFFF, 0xFFFF, 0x3F3FFF3F, 0xFFFF
 };
 
 /* ========================================================================== */
@@ -84,6 +94,8 @@ typedef struct {
   int      pre;
   int      post;
   int      taper;
+  int      gap;
+  int      hold;
   uint32_t heavy;
 } cfg_t;
 
@@ -97,6 +109,7 @@ typedef struct chirp {
   int       cap;
   sample_row_t *x;
   count_row_t  *cnt;
+  count_row_t  *prev;
   int       closed;
   int       tag_error;
   int       next_out;
@@ -187,6 +200,8 @@ static struct {
   long long heavy;
   long long clips;
   long long starves;
+  long long bridged;
+  long long held_off;
 
   int       weight[33][33];
 
@@ -262,6 +277,8 @@ static cfg_t decode(const uint32_t *s) {
   cfg.pre       = (int)(s[8] & 0x3F);
   cfg.post      = (int)((s[8] >> 8) & 0xFF);
   cfg.taper     = (int)((s[8] >> 16) & 0x3F);
+  cfg.gap       = (int)((s[8] >> 24) & 0x3F);
+  cfg.hold      = cfg.post > cfg.gap ? cfg.post : cfg.gap;
   cfg.heavy     = s[9] & 0xFFFF;
   return cfg;
 }
@@ -390,6 +407,7 @@ static void apply_events(cyc_t through, int writes_next) {
 static void chirp_free(chirp_t *chirp) {
   free(chirp->x);
   free(chirp->cnt);
+  free(chirp->prev);
   free(chirp);
 }
 
@@ -400,6 +418,7 @@ static chirp_t *chirp_new(void) {
   chirp->cap = 256;
   chirp->x   = (sample_row_t *)calloc((size_t)chirp->cap, sizeof(sample_row_t));
   chirp->cnt = (count_row_t *)calloc((size_t)chirp->cap + 1, sizeof(count_row_t));
+  chirp->prev = (count_row_t *)calloc((size_t)chirp->cap, sizeof(count_row_t));
   if (m.tail) m.tail->next = chirp;
   else m.head = chirp;
   m.tail = chirp;
@@ -411,6 +430,7 @@ static void chirp_grow(chirp_t *chirp) {
 
   chirp->x   = (sample_row_t *)realloc(chirp->x, (size_t)cap * sizeof(sample_row_t));
   chirp->cnt = (count_row_t *)realloc(chirp->cnt, ((size_t)cap + 1) * sizeof(count_row_t));
+  chirp->prev = (count_row_t *)realloc(chirp->prev, (size_t)cap * sizeof(count_row_t));
   chirp->cap = cap;
 }
 
@@ -420,7 +440,7 @@ static int popcount(unsigned value) {
   return n;
 }
 
-/* Steps 1 to 4 of the level section for vector n of a seen chirp */
+/* Steps 1 to 5 of the level section for vector n of a seen chirp */
 static unsigned detect(chirp_t *chirp, int n) {
   const cfg_t *cfg = &chirp->cfg;
   long long    k;
@@ -480,7 +500,8 @@ static unsigned detect(chirp_t *chirp, int n) {
   }
 
   /* steps 4 and 5: clean vectors fill the block, and a channel starved of
-     them for STARVE counted vectors takes the largest level */
+     them for STARVE counted vectors takes the largest level. The hold-off
+     is max(POST, GAP), since the level cannot see a bridge ahead of it. */
   for (int c = 0; c < m.nrx; c++) {
     int enabled = (cfg->en >> c) & 1;
     if ((dets >> c) & 1) {
@@ -488,7 +509,8 @@ static unsigned detect(chirp_t *chirp, int n) {
       m.detections++;
     }
     if (!enabled || n < cfg->order) continue;
-    if (m.last_det[c] < n - cfg->post) {
+    if (m.last_det[c] < n - cfg->post && m.last_det[c] >= n - cfg->hold) m.held_off++;
+    if (m.last_det[c] < n - cfg->hold) {
       m.starve[c] = 0;
       m.block_sum[c] += h[c];
       m.block_count[c]++;
@@ -521,7 +543,11 @@ static void chirp_push(chirp_t *chirp, const int *data) {
   for (int c = 0; c < MAX_RX; c++) chirp->x[n][c] = (int16_t)(c < m.nrx ? data[c] : 0);
   chirp->n++;
   dets = chirp->cfg.mode == MODE_BYPASS ? 0 : detect(chirp, n);
-  for (int c = 0; c < MAX_RX; c++) chirp->cnt[n + 1][c] = chirp->cnt[n][c] + (int32_t)((dets >> c) & 1);
+  for (int c = 0; c < MAX_RX; c++) {
+    int det = (dets >> c) & 1;
+    chirp->cnt[n + 1][c] = chirp->cnt[n][c] + det;
+    chirp->prev[n][c]    = det ? n : (n > 0 ? chirp->prev[n - 1][c] : -1);
+  }
 }
 
 static void chirp_close(chirp_t *chirp, int tag_error) {
@@ -532,13 +558,44 @@ static void chirp_close(chirp_t *chirp, int tag_error) {
 }
 
 /* A detection of channel c in [i - POST, i + PRE] of the chirp */
-static int masked_at(const chirp_t *chirp, int c, int i) {
+static int window_at(const chirp_t *chirp, int c, int i) {
   int low  = i - chirp->cfg.post;
   int high = i + chirp->cfg.pre;
 
   if (low < 0) low = 0;
   if (high > chirp->n - 1) high = chirp->n - 1;
   return chirp->cnt[high + 1][c] - chirp->cnt[low][c] > 0;
+}
+
+/* Detections of channel c at j1 < i < j2 of the chirp with j2 - j1 <= GAP.
+   The nearest detection before i is the best j1, and any detection in
+   (i, j1 + GAP] is a j2 for it. */
+static int bridged_at(const chirp_t *chirp, int c, int i) {
+  int gap = chirp->cfg.gap;
+  int j1;
+  int j2;
+  int end;
+
+  if (gap < 2 || i < 1 || i >= chirp->n - 1) return 0;
+  j1 = chirp->prev[i - 1][c];
+  if (j1 < 0 || i - j1 >= gap) return 0;
+  end = j1 + gap;
+  if (end >= chirp->n) {
+    if (!chirp->closed) error("bridge of vector %d needs vectors not yet presented", i);
+    end = chirp->n - 1;
+  }
+  if (chirp->cnt[end + 1][c] == chirp->cnt[i + 1][c]) return 0;
+
+  /* self-check: both ends are masked samples of the same chirp */
+  for (j2 = i + 1; chirp->cnt[j2 + 1][c] == chirp->cnt[j2][c]; j2++) {}
+  if (j2 - j1 > gap || !window_at(chirp, c, j1) || !window_at(chirp, c, j2))
+    error("bridged vector %d of channel %d lies between %d and %d, not two masked samples "
+          "within GAP %d", i, c, j1, j2, gap);
+  return 1;
+}
+
+static int masked_at(const chirp_t *chirp, int c, int i) {
+  return window_at(chirp, c, i) || bridged_at(chirp, c, i);
 }
 
 static int distance(const chirp_t *chirp, int c, int i, int limit) {
@@ -563,10 +620,16 @@ static void clear_stream(void) {
   m.open = NULL;
 }
 
+static const uint32_t *reset_values(void) {
+  for (size_t row = 0; row < sizeof(reset_table) / sizeof(reset_table[0]); row++)
+    if (reset_table[row].num_rx == m.nrx) return reset_table[row].value;
+  return reset_table[0].value;
+}
+
 void fw_rim_model_reset(void) {
   clear_stream();
-  memcpy(m.shadow, setting_reset, sizeof(m.shadow));
-  m.shadow[1] = m.all_en;
+  for (int i = 0; i < NUM_SETTINGS; i++) m.shadow[i] = reset_values()[i] & setting_bits[i];
+  m.shadow[1] &= m.all_en;
   memcpy(m.committed, m.shadow, sizeof(m.committed));
   m.active     = decode(m.shadow);
   m.apply_due  = 0;
@@ -798,6 +861,7 @@ int fw_rim_model_pop(long long cycle, int *first, int *last, int *mask, int *d0,
     if (cfg->mode == MODE_BYPASS) continue;
     if (masked_at(chirp, c, i)) {
       bits |= 1u << c;
+      if (!window_at(chirp, c, i)) m.bridged++;
       if (cfg->mode == MODE_SUPPRESS) y[c] = 0;
     } else if (cfg->mode == MODE_SUPPRESS && cfg->taper > 0) {
       int d = distance(chirp, c, i, cfg->taper);
@@ -885,6 +949,9 @@ long long fw_rim_model_info(int what) {
     case FW_RIM_INFO_APPLY_DUE:   return m.apply_due;
     case FW_RIM_INFO_APPLY_IGNORED: return m.applies_ignored;
     case FW_RIM_INFO_STARVES:     return m.starves;
+    case FW_RIM_INFO_BRIDGED:     return m.bridged;
+    case FW_RIM_INFO_HELD_OFF:    return m.held_off;
+    case FW_RIM_INFO_GAP:         return m.active.gap;
     default:                      return -1;
   }
 }

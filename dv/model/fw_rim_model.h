@@ -45,6 +45,9 @@ extern "C" {
 #define FW_RIM_INFO_APPLY_DUE   24
 #define FW_RIM_INFO_APPLY_IGNORED 25
 #define FW_RIM_INFO_STARVES     26
+#define FW_RIM_INFO_BRIDGED     27
+#define FW_RIM_INFO_HELD_OFF    28
+#define FW_RIM_INFO_GAP         29
 
 void         fw_rim_model_init(int num_rx);
 void         fw_rim_model_trace(int on);
