@@ -46,7 +46,7 @@
 /* ID and BUILD */
 #define FW_RIM_ID_MAGIC             0x5249u
 #define FW_RIM_ID_MAJOR             0x01u
-#define FW_RIM_ID_MINOR             0x00u
+#define FW_RIM_ID_MINOR             0x01u
 #define FW_RIM_BUILD_NUM_RX(v)      ((v) & 7u)
 
 /* MODE */
@@ -73,9 +73,11 @@
 #define FW_RIM_MASK_PRE(v)          ((v) & 0x3Fu)
 #define FW_RIM_MASK_POST(v)         (((v) & 0xFFu) << 8)
 #define FW_RIM_MASK_TAPER(v)        (((v) & 0x3Fu) << 16)
+#define FW_RIM_MASK_GAP(v)          (((v) & 0x3Fu) << 24)
 #define FW_RIM_MASK_GET_PRE(v)      ((v) & 0x3Fu)
 #define FW_RIM_MASK_GET_POST(v)     (((v) >> 8) & 0xFFu)
 #define FW_RIM_MASK_GET_TAPER(v)    (((v) >> 16) & 0x3Fu)
+#define FW_RIM_MASK_GET_GAP(v)      (((v) >> 24) & 0x3Fu)
 
 /* APPLY */
 #define FW_RIM_APPLY                (1u << 0)
@@ -98,18 +100,39 @@
 #define FW_RIM_IRQ_TAG_ERROR        (1u << 2)
 #define FW_RIM_IRQ_ALL              0x7u
 
-/* Reset values */
-#define FW_RIM_ID_RESET             0x52490100u
-#define FW_RIM_MODE_RESET           0x0u
-#define FW_RIM_DETECT_RESET         0x221u
-#define FW_RIM_LEVEL_CTRL_RESET     0x108u
-#define FW_RIM_LEVEL_INIT_RESET     0x3FFFFu
-#define FW_RIM_THR_MULT_RESET       31u
-#define FW_RIM_THR_FLOOR_RESET      8u
-#define FW_RIM_CLIP_LEVEL_RESET     0u
-#define FW_RIM_MASK_RESET           0x80C0Cu
-#define FW_RIM_HEAVY_LIMIT_RESET    64u
+/* Reset values common to both builds */
+#define FW_RIM_ID_RESET             0x52490101u
 #define FW_RIM_LEVEL_RESET          0x3FFFFu
+#define FW_RIM_CH_EN_RESET(n)       ((1u << (n)) - 1u)
+
+/* Reset values of the large build (4 channels) */
+#define FW_RIM_LARGE_MODE_RESET        0x0u
+#define FW_RIM_LARGE_DETECT_RESET      0x221u
+#define FW_RIM_LARGE_LEVEL_CTRL_RESET  0x108u
+#define FW_RIM_LARGE_LEVEL_INIT_RESET  0x3FFFFu
+#define FW_RIM_LARGE_THR_MULT_RESET    31u
+#define FW_RIM_LARGE_THR_FLOOR_RESET   8u
+#define FW_RIM_LARGE_CLIP_LEVEL_RESET  0u
+#define FW_RIM_LARGE_MASK_RESET        0x80C0Cu
+#define FW_RIM_LARGE_HEAVY_LIMIT_RESET 64u
+
+/* Reset values of the small build (2 channels) */
+#define FW_RIM_SMALL_MODE_RESET        0x0u
+#define FW_RIM_SMALL_DETECT_RESET      0x221u
+#define FW_RIM_SMALL_LEVEL_CTRL_RESET  0x108u
+#define FW_RIM_SMALL_LEVEL_INIT_RESET  0x3FFFFu
+#define FW_RIM_SMALL_THR_MULT_RESET    31u
+#define FW_RIM_SMALL_THR_FLOOR_RESET   8u
+#define FW_RIM_SMALL_CLIP_LEVEL_RESET  0u
+#define FW_RIM_SMALL_MASK_RESET        0x80C0Cu
+#define FW_RIM_SMALL_HEAVY_LIMIT_RESET 64u
+
+/* Reset value of a settings register in a build of n channels, where NAME
+   is MODE, DETECT, LEVEL_CTRL, LEVEL_INIT, THR_MULT, THR_FLOOR, CLIP_LEVEL,
+   MASK or HEAVY_LIMIT */
+#define FW_RIM_SMALL_RX             2u
+#define FW_RIM_RESET(NAME, n)       ((n) > FW_RIM_SMALL_RX ? FW_RIM_LARGE_##NAME##_RESET \
+                                                           : FW_RIM_SMALL_##NAME##_RESET)
 
 /* Field limits */
 #define FW_RIM_MAX_RX               4u
@@ -124,6 +147,7 @@
 #define FW_RIM_PRE_MAX              63u
 #define FW_RIM_POST_MAX             255u
 #define FW_RIM_TAPER_MAX            32u
+#define FW_RIM_GAP_MAX              63u
 #define FW_RIM_TAPER_VALID(t)       ((t) == 0u || (t) == 4u || (t) == 8u || (t) == 16u || (t) == 32u)
 #define FW_RIM_HEAVY_LIMIT_MAX      0xFFFFu
 

@@ -204,7 +204,7 @@ module fw_rim_detect_lane
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      level_r <= RIM_RST_LEVEL_INIT;
+      level_r <= RIM_LEVEL_RESET;
     end else begin
       level_r <= level;
     end

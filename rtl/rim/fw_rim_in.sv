@@ -123,7 +123,7 @@ module fw_rim_in
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sel_r    <= 1'b0;
-      active_r <= {RIM_SETTINGS_RESET, RIM_SETTINGS_RESET};
+      active_r <= {rim_settings_reset(NUM_RX), rim_settings_reset(NUM_RX)};
     end else if (take) begin
       sel_r            <= !sel_r;
       active_r[!sel_r] <= i_shadow;

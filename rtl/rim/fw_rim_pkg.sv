@@ -16,6 +16,7 @@ package fw_rim_pkg;
   localparam int RIM_PRE_MAX        = 63;
   localparam int RIM_POST_MAX       = 255;
   localparam int RIM_TAPER_MAX      = 32;
+  localparam int RIM_GAP_MAX        = 63;
   localparam int RIM_LOOK           = RIM_PRE_MAX + RIM_TAPER_MAX;
   localparam int RIM_LOOK_W         = 7;
 
@@ -30,6 +31,8 @@ package fw_rim_pkg;
   localparam int RIM_PRE_W          = 6;
   localparam int RIM_POST_W         = 8;
   localparam int RIM_TAPER_W        = 6;
+  localparam int RIM_GAP_W          = 6;
+  localparam int RIM_HOLD_W         = RIM_POST_W;
   localparam int RIM_DIST_W         = 6;
   localparam int RIM_WEIGHT_W       = 15;
   localparam int RIM_RPT_W          = 16;
@@ -111,7 +114,7 @@ package fw_rim_pkg;
 
   localparam logic [15:0]               RIM_ID_MAGIC        = 16'h5249;
   localparam logic [7:0]                RIM_ID_MAJOR        = 8'h01;
-  localparam logic [7:0]                RIM_ID_MINOR        = 8'h00;
+  localparam logic [7:0]                RIM_ID_MINOR        = 8'h01;
 
   // ==========================================================================
   // Register fields
@@ -125,6 +128,7 @@ package fw_rim_pkg;
   localparam int RIM_MASK_PRE_LSB       = 0;
   localparam int RIM_MASK_POST_LSB      = 8;
   localparam int RIM_MASK_TAPER_LSB     = 16;
+  localparam int RIM_MASK_GAP_LSB       = 24;
   localparam int RIM_APPLY_BIT          = 0;
   localparam int RIM_STATUS_PENDING     = 0;
   localparam int RIM_STATUS_OPEN        = 1;
@@ -143,24 +147,6 @@ package fw_rim_pkg;
   localparam int RIM_IRQ_INTERFERED     = 0;
   localparam int RIM_IRQ_HEAVY          = 1;
   localparam int RIM_IRQ_TAG_ERROR      = 2;
-
-  // ==========================================================================
-  // Reset values, the default settings
-  // ==========================================================================
-
-  localparam logic                      RIM_RST_JOINT       = 1'b1;
-  localparam logic [RIM_VOTES_W-1:0]    RIM_RST_VOTES       = 3'd2;
-  localparam logic                      RIM_RST_DIFF2       = 1'b1;
-  localparam logic [RIM_SHIFT_W-1:0]    RIM_RST_LEVEL_SHIFT = 4'd8;
-  localparam logic                      RIM_RST_LEVEL_CARRY = 1'b1;
-  localparam logic [RIM_LEVEL_W-1:0]    RIM_RST_LEVEL_INIT  = 18'h3FFFF;
-  localparam logic [RIM_MULT_W-1:0]     RIM_RST_THR_MULT    = 8'd31;
-  localparam logic [RIM_LEVEL_W-1:0]    RIM_RST_THR_FLOOR   = 18'd8;
-  localparam logic [RIM_CLIP_W-1:0]     RIM_RST_CLIP_LEVEL  = 16'd0;
-  localparam logic [RIM_PRE_W-1:0]      RIM_RST_PRE         = 6'd12;
-  localparam logic [RIM_POST_W-1:0]     RIM_RST_POST        = 8'd12;
-  localparam logic [RIM_TAPER_W-1:0]    RIM_RST_TAPER       = 6'd8;
-  localparam logic [RIM_RPT_W-1:0]      RIM_RST_HEAVY_LIMIT = 16'd64;
 
   // ==========================================================================
   // Settings between units
@@ -183,26 +169,97 @@ package fw_rim_pkg;
     logic [RIM_PRE_W-1:0]       pre;
     logic [RIM_POST_W-1:0]      post;
     logic [RIM_TAPER_W-1:0]     taper;
+    logic [RIM_GAP_W-1:0]       gap;
     logic [RIM_RPT_W-1:0]       heavy_limit;
   } rim_settings_t;
 
-  localparam rim_settings_t RIM_SETTINGS_RESET = '{
-    mode:        RIM_MODE_BYPASS,
+  // ==========================================================================
+  // Reset values, the default settings of each build
+  // ==========================================================================
+
+  // Builds of up to RIM_SMALL_RX channels take the small build's values
+  localparam int RIM_SMALL_RX = 2;
+
+  // verilog_format: off
+  localparam rim_mode_e                 RIM_RST_LARGE_MODE        = RIM_MODE_BYPASS;
+  localparam logic                      RIM_RST_LARGE_JOINT       = 1'b1;
+  localparam logic [RIM_VOTES_W-1:0]    RIM_RST_LARGE_VOTES       = 3'd2;
+  localparam logic                      RIM_RST_LARGE_DIFF2       = 1'b1;
+  localparam logic [RIM_SHIFT_W-1:0]    RIM_RST_LARGE_LEVEL_SHIFT = 4'd8;
+  localparam logic                      RIM_RST_LARGE_LEVEL_CARRY = 1'b1;
+  localparam logic [RIM_LEVEL_W-1:0]    RIM_RST_LARGE_LEVEL_INIT  = 18'h3FFFF;
+  localparam logic [RIM_MULT_W-1:0]     RIM_RST_LARGE_THR_MULT    = 8'd31;
+  localparam logic [RIM_LEVEL_W-1:0]    RIM_RST_LARGE_THR_FLOOR   = 18'd8;
+  localparam logic [RIM_CLIP_W-1:0]     RIM_RST_LARGE_CLIP_LEVEL  = 16'd0;
+  localparam logic [RIM_PRE_W-1:0]      RIM_RST_LARGE_PRE         = 6'd12;
+  localparam logic [RIM_POST_W-1:0]     RIM_RST_LARGE_POST        = 8'd12;
+  localparam logic [RIM_TAPER_W-1:0]    RIM_RST_LARGE_TAPER       = 6'd8;
+  localparam logic [RIM_GAP_W-1:0]      RIM_RST_LARGE_GAP         = 6'd0;
+  localparam logic [RIM_RPT_W-1:0]      RIM_RST_LARGE_HEAVY_LIMIT = 16'd64;
+
+  localparam rim_mode_e                 RIM_RST_SMALL_MODE        = RIM_MODE_BYPASS;
+  localparam logic                      RIM_RST_SMALL_JOINT       = 1'b1;
+  localparam logic [RIM_VOTES_W-1:0]    RIM_RST_SMALL_VOTES       = 3'd2;
+  localparam logic                      RIM_RST_SMALL_DIFF2       = 1'b1;
+  localparam logic [RIM_SHIFT_W-1:0]    RIM_RST_SMALL_LEVEL_SHIFT = 4'd8;
+  localparam logic                      RIM_RST_SMALL_LEVEL_CARRY = 1'b1;
+  localparam logic [RIM_LEVEL_W-1:0]    RIM_RST_SMALL_LEVEL_INIT  = 18'h3FFFF;
+  localparam logic [RIM_MULT_W-1:0]     RIM_RST_SMALL_THR_MULT    = 8'd31;
+  localparam logic [RIM_LEVEL_W-1:0]    RIM_RST_SMALL_THR_FLOOR   = 18'd8;
+  localparam logic [RIM_CLIP_W-1:0]     RIM_RST_SMALL_CLIP_LEVEL  = 16'd0;
+  localparam logic [RIM_PRE_W-1:0]      RIM_RST_SMALL_PRE         = 6'd12;
+  localparam logic [RIM_POST_W-1:0]     RIM_RST_SMALL_POST        = 8'd12;
+  localparam logic [RIM_TAPER_W-1:0]    RIM_RST_SMALL_TAPER       = 6'd8;
+  localparam logic [RIM_GAP_W-1:0]      RIM_RST_SMALL_GAP         = 6'd0;
+  localparam logic [RIM_RPT_W-1:0]      RIM_RST_SMALL_HEAVY_LIMIT = 16'd64;
+  // verilog_format: on
+
+  // Channel levels until the first seen chirp loads LEVEL_INIT
+  localparam logic [RIM_LEVEL_W-1:0]    RIM_LEVEL_RESET           = '1;
+
+  localparam rim_settings_t RIM_SETTINGS_LARGE = '{
+    mode:        RIM_RST_LARGE_MODE,
     ch_en:       '1,
-    joint:       RIM_RST_JOINT,
-    votes:       RIM_RST_VOTES,
-    diff2:       RIM_RST_DIFF2,
-    level_shift: RIM_RST_LEVEL_SHIFT,
-    level_carry: RIM_RST_LEVEL_CARRY,
-    level_init:  RIM_RST_LEVEL_INIT,
-    thr_mult:    RIM_RST_THR_MULT,
-    thr_floor:   RIM_RST_THR_FLOOR,
-    clip_level:  RIM_RST_CLIP_LEVEL,
-    pre:         RIM_RST_PRE,
-    post:        RIM_RST_POST,
-    taper:       RIM_RST_TAPER,
-    heavy_limit: RIM_RST_HEAVY_LIMIT
+    joint:       RIM_RST_LARGE_JOINT,
+    votes:       RIM_RST_LARGE_VOTES,
+    diff2:       RIM_RST_LARGE_DIFF2,
+    level_shift: RIM_RST_LARGE_LEVEL_SHIFT,
+    level_carry: RIM_RST_LARGE_LEVEL_CARRY,
+    level_init:  RIM_RST_LARGE_LEVEL_INIT,
+    thr_mult:    RIM_RST_LARGE_THR_MULT,
+    thr_floor:   RIM_RST_LARGE_THR_FLOOR,
+    clip_level:  RIM_RST_LARGE_CLIP_LEVEL,
+    pre:         RIM_RST_LARGE_PRE,
+    post:        RIM_RST_LARGE_POST,
+    taper:       RIM_RST_LARGE_TAPER,
+    gap:         RIM_RST_LARGE_GAP,
+    heavy_limit: RIM_RST_LARGE_HEAVY_LIMIT
   };
+
+  localparam rim_settings_t RIM_SETTINGS_SMALL = '{
+    mode:        RIM_RST_SMALL_MODE,
+    ch_en:       '1,
+    joint:       RIM_RST_SMALL_JOINT,
+    votes:       RIM_RST_SMALL_VOTES,
+    diff2:       RIM_RST_SMALL_DIFF2,
+    level_shift: RIM_RST_SMALL_LEVEL_SHIFT,
+    level_carry: RIM_RST_SMALL_LEVEL_CARRY,
+    level_init:  RIM_RST_SMALL_LEVEL_INIT,
+    thr_mult:    RIM_RST_SMALL_THR_MULT,
+    thr_floor:   RIM_RST_SMALL_THR_FLOOR,
+    clip_level:  RIM_RST_SMALL_CLIP_LEVEL,
+    pre:         RIM_RST_SMALL_PRE,
+    post:        RIM_RST_SMALL_POST,
+    taper:       RIM_RST_SMALL_TAPER,
+    gap:         RIM_RST_SMALL_GAP,
+    heavy_limit: RIM_RST_SMALL_HEAVY_LIMIT
+  };
+
+  // Reset settings of a build. CH_EN holds every channel here, and the
+  // register unit trims it to the build's own channels.
+  function automatic rim_settings_t rim_settings_reset(input int num_rx);
+    return (num_rx > RIM_SMALL_RX) ? RIM_SETTINGS_LARGE : RIM_SETTINGS_SMALL;
+  endfunction
 
   // ==========================================================================
   // Vector stream between units

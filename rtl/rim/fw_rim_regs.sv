@@ -295,7 +295,7 @@ module fw_rim_regs
   logic          apply;
 
   always_comb begin
-    shadow_reset       = RIM_SETTINGS_RESET;
+    shadow_reset       = rim_settings_reset(NUM_RX);
     shadow_reset.ch_en = RIM_MAX_RX'({NUM_RX{1'b1}});
   end
 
@@ -328,6 +328,7 @@ module fw_rim_regs
           shadow_r.pre   <= i_pwdata[RIM_MASK_PRE_LSB+:RIM_PRE_W];
           shadow_r.post  <= i_pwdata[RIM_MASK_POST_LSB+:RIM_POST_W];
           shadow_r.taper <= i_pwdata[RIM_MASK_TAPER_LSB+:RIM_TAPER_W];
+          shadow_r.gap   <= i_pwdata[RIM_MASK_GAP_LSB+:RIM_GAP_W];
         end
         SEL_HEAVY_LIMIT: shadow_r.heavy_limit <= i_pwdata[RIM_RPT_W-1:0];
         default: ;
@@ -521,6 +522,7 @@ module fw_rim_regs
     mask_word[RIM_MASK_PRE_LSB+:RIM_PRE_W]             = shadow_r.pre;
     mask_word[RIM_MASK_POST_LSB+:RIM_POST_W]           = shadow_r.post;
     mask_word[RIM_MASK_TAPER_LSB+:RIM_TAPER_W]         = shadow_r.taper;
+    mask_word[RIM_MASK_GAP_LSB+:RIM_GAP_W]             = shadow_r.gap;
 
     rpt_flags_word                                     = '0;
     rpt_flags_word[RIM_FLAGS_HEAVY]                    = rpt_heavy_r;
