@@ -43,6 +43,7 @@ module fw_rim_detect
 
   rim_settings_t                    cfg1;
   rim_settings_t                    cfg2;
+  rim_settings_t                    cfg3;
   rim_settings_t                    cfg4;
   logic                             unused_ok;
 
@@ -74,6 +75,7 @@ module fw_rim_detect
   logic                             s2_joint_r;
   logic [NEED_W-1:0]                s2_need_r;
   logic [RIM_LEVEL_W-1:0]           s2_thr_floor_r;
+  logic [RIM_HOLD_W-1:0]            hold;
 
   logic [NUM_RX-1:0]                hit;
   logic [VOTE_W-1:0]                votes;
@@ -85,6 +87,7 @@ module fw_rim_detect
   logic                             s3_short_r;
   logic                             s3_load_r;
   logic [SEQ_W-1:0]                 s3_seq_r;
+  logic [RIM_HOLD_W-1:0]            s3_hold_r;
 
   // ==========================================================================
   // Stage 1: chirp position, level loads and sequence
@@ -178,7 +181,7 @@ module fw_rim_detect
   end
 
   // ==========================================================================
-  // Stage 3: votes
+  // Stage 3: votes, hold-off of the clean test
   // ==========================================================================
 
   always_comb begin
@@ -217,6 +220,16 @@ module fw_rim_detect
     end
   end
 
+  // The hold-off max(POST, GAP) is formed a stage ahead of the clean test,
+  // which then compares against a register
+  assign cfg3 = i_active[s2_vec_r.sel];
+  assign hold = (RIM_HOLD_W'(cfg3.gap) > RIM_HOLD_W'(cfg3.post)) ? RIM_HOLD_W'(cfg3.gap) :
+                                                                  RIM_HOLD_W'(cfg3.post);
+
+  always_ff @(posedge i_clk) begin
+    s3_hold_r <= hold;
+  end
+
   assign o_vec = s3_vec_r;
   assign o_det = s3_det_r;
 
@@ -251,7 +264,7 @@ module fw_rim_detect
       .i_blk_load   (s3_load_r),
       .i_blk_usable (cfg4.ch_en[c] && !s3_short_r),
       .i_blk_det    (s3_det_r[c]),
-      .i_blk_post   (cfg4.post),
+      .i_blk_hold   (s3_hold_r),
       .i_blk_shift  (cfg4.level_shift),
       .i_blk_seq    (s3_seq_r),
       .o_level      (o_level[c])
@@ -259,7 +272,7 @@ module fw_rim_detect
   end
 
   // Each stage reads only its own fields of the settings
-  assign unused_ok = ^{cfg1, cfg2, cfg4};
+  assign unused_ok = ^{cfg1, cfg2, cfg3, cfg4};
 
   // ==========================================================================
   // Assertions

@@ -36,7 +36,7 @@ module fw_rim_detect_lane
   input  logic                      i_blk_load,
   input  logic                      i_blk_usable,
   input  logic                      i_blk_det,
-  input  logic [RIM_POST_W-1:0]     i_blk_post,
+  input  logic [RIM_HOLD_W-1:0]     i_blk_hold,
   input  logic [RIM_SHIFT_W-1:0]    i_blk_shift,
   input  logic [SEQ_W-1:0]          i_blk_seq,
 
@@ -49,14 +49,15 @@ module fw_rim_detect_lane
 
   localparam int DIFF_W   = RIM_H_W;
   localparam int PROD_W   = RIM_LEVEL_W + RIM_MULT_W;
-  localparam int RUN_W    = RIM_POST_W + 1;
+  localparam int RUN_W    = RIM_HOLD_W + 1;
   localparam int COUNT_W  = RIM_SHIFT_MAX;
   localparam int LOW_W    = RIM_SUM_W / 2;
   localparam int HIGH_W   = RIM_SUM_W - LOW_W;
 
-  // A run of 2^POST_W vectors is longer than any POST, so the run counter
-  // stops there and that value also stands for a chirp without detection
-  localparam logic [RUN_W-1:0]   RUN_NONE = {1'b1, {RIM_POST_W{1'b0}}};
+  // A run of 2^HOLD_W vectors is longer than any hold-off, so the run
+  // counter stops there and that value also stands for a chirp without
+  // detection
+  localparam logic [RUN_W-1:0]   RUN_NONE = {1'b1, {RIM_HOLD_W{1'b0}}};
 
   localparam logic [SEQ_W-1:0]   LAG_SEQ  = SEQ_W'(RIM_LAG);
 
@@ -282,7 +283,7 @@ module fw_rim_detect_lane
 
   assign run_now = i_blk_first ? RUN_NONE : run_r;
   assign clean   = i_blk_seen && i_blk_usable && !i_blk_det &&
-                   (run_now > RUN_W'(i_blk_post));
+                   (run_now > RUN_W'(i_blk_hold));
   assign counted = i_blk_seen && i_blk_usable;
 
   always_ff @(posedge i_clk) begin
