@@ -36,6 +36,9 @@ module fw_rim_mask
   localparam int AFTER_W  = $clog2(AFTER_N);
   localparam int SINCE_W  = RIM_POST_W + 1;
   localparam int GAP_W    = SINCE_W + 1;
+  localparam int NEXT_N   = RIM_GAP_MAX + 1;
+  localparam int NEXT_W   = $clog2(NEXT_N);
+  localparam int SPAN_W   = SINCE_W + 1;
 
   localparam logic [SINCE_W-1:0]    SINCE_NONE = '1;
   localparam logic [RIM_RPT_W-1:0]  RPT_MAX    = '1;
@@ -43,6 +46,7 @@ module fw_rim_mask
   typedef logic [NUM_RX-1:0]                  lanes_t;
   typedef logic [NUM_RX-1:0][RIM_DIST_W-1:0] dists_t;
   typedef logic [WIN_N-1:0][NUM_RX-1:0]      window_t;
+  typedef logic [NUM_RX-1:0][NEXT_W-1:0]     nexts_t;
 
   // Offset of the lowest set bit, and whether there is one
   typedef struct packed {
@@ -67,6 +71,30 @@ module fw_rim_mask
     return result;
   endfunction
 
+  // Offset of the lowest set bit by a tree of halves, which keeps the
+  // search over NEXT_N positions at log depth
+  typedef struct packed {
+    logic              found;
+    logic [NEXT_W-1:0] pos;
+  } next_t;
+
+  function automatic next_t next_set(input logic [NEXT_N-1:0] bits);
+    logic [NEXT_N-1:0]             found;
+    logic [NEXT_N-1:0][NEXT_W-1:0] pos;
+    next_t                         result;
+    found = bits;
+    pos   = '0;
+    for (int level = 0; level < NEXT_W; level++) begin
+      for (int k = 0; k < (NEXT_N >> (level + 1)); k++) begin
+        pos[k]   = found[2*k] ? pos[2*k] : (pos[2*k+1] | NEXT_W'(1 << level));
+        found[k] = found[2*k] || found[2*k+1];
+      end
+    end
+    result.found = found[0];
+    result.pos   = pos[0];
+    return result;
+  endfunction
+
   function automatic logic mode_on(input rim_mode_e mode);
     return (mode == RIM_MODE_DETECT) || (mode == RIM_MODE_SUPPRESS);
   endfunction
@@ -77,6 +105,7 @@ module fw_rim_mask
 
   logic [RIM_PRE_W-1:0]              pre;
   logic [RIM_POST_W-1:0]             post;
+  logic [RIM_GAP_W-1:0]              bridge_gap;
   rim_mode_e                         chirp_mode;
   logic [RIM_TAPER_W-1:0]            taper;
   logic [RIM_RPT_W-1:0]              heavy_limit;
@@ -110,6 +139,8 @@ module fw_rim_mask
   window_t [RIM_PRE_W:0]             shift_stage;
   lanes_t                            pre_hit;
   logic [AFTER_N-1:0][NUM_RX-1:0]    after_bits;
+  lanes_t                            next_found;
+  nexts_t                            next_pos;
 
   logic                              s3_valid_r;
   logic                              s3_first_r;
@@ -119,8 +150,13 @@ module fw_rim_mask
   lanes_t                            s3_pre_hit_r;
   lanes_t                            s3_det_r;
   logic [AFTER_N-1:0][NUM_RX-1:0]    s3_after_r;
+  lanes_t                            s3_next_found_r;
+  nexts_t                            s3_next_r;
 
   logic                              s3_on;
+  lanes_t                            near;
+  lanes_t                            bridged;
+  logic [NUM_RX-1:0][SPAN_W-1:0]     bridge_span;
   lanes_t                            masked;
   lanes_t                            after_found;
   dists_t                            after_dist;
@@ -158,6 +194,7 @@ module fw_rim_mask
   // changes while a vector of its chirps is in flight.
   assign pre         = i_active[s1_sel_r].pre;
   assign post        = i_active[s3_sel_r].post;
+  assign bridge_gap  = i_active[s3_sel_r].gap;
   assign chirp_mode  = i_active[s3_sel_r].mode;
   assign taper       = i_active[s4_sel_r].taper;
   assign heavy_limit = i_active[s4_sel_r].heavy_limit;
@@ -253,7 +290,7 @@ module fw_rim_mask
   end
 
   // ==========================================================================
-  // Stage 3: look-ahead over PRE, window past PRE
+  // Stage 3: look-ahead over PRE, window past PRE, next detection
   // ==========================================================================
 
   always_comb begin
@@ -278,10 +315,28 @@ module fw_rim_mask
     assign after_bits[k] = shift_stage[RIM_PRE_W][k+1];
   end
 
+  // Nearest detection after the vector, up to RIM_GAP_MAX positions ahead.
+  // Positions past the chirp's end or the look-ahead are zero in the window.
+  always_comb begin
+    for (int c = 0; c < NUM_RX; c++) begin
+      logic [NEXT_N-1:0] ahead_bits;
+      next_t             next_det;
+      ahead_bits = '0;
+      for (int k = 0; k < RIM_GAP_MAX; k++) begin
+        ahead_bits[k] = s2_window_r[k+1][c];
+      end
+      next_det      = next_set(ahead_bits);
+      next_found[c] = next_det.found;
+      next_pos[c]   = next_det.pos;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    s3_pre_hit_r <= pre_hit;
-    s3_det_r     <= s2_window_r[0];
-    s3_after_r   <= after_bits;
+    s3_pre_hit_r    <= pre_hit;
+    s3_det_r        <= s2_window_r[0];
+    s3_after_r      <= after_bits;
+    s3_next_found_r <= next_found;
+    s3_next_r       <= next_pos;
   end
 
   always_ff @(posedge i_clk) begin
@@ -301,12 +356,14 @@ module fw_rim_mask
   end
 
   // ==========================================================================
-  // Stage 4: POST run, mask, distances
+  // Stage 4: POST run, bridge, mask, distances
   // ==========================================================================
 
   // since_r holds, per channel, the vectors since the last detection of the
   // chirp up to the previous vector, or SINCE_NONE. A detection further back
-  // than POST + TAPER_MAX vectors gives no distance, so saturation is safe.
+  // than POST + TAPER_MAX vectors gives no distance, and one further back
+  // than GAP gives no bridge, so saturation is safe. bridge_span is the
+  // distance between the detections on either side of the vector.
   assign s3_on = mode_on(chirp_mode);
 
   always_comb begin
@@ -315,7 +372,11 @@ module fw_rim_mask
       logic [AFTER_N-1:0] column;
       first_t             next_det;
       gap            = {1'b0, since_r[c]} - GAP_W'(post);
-      masked[c]      = s3_on && (s3_det_r[c] || s3_pre_hit_r[c] || (!s3_first_r && gap[GAP_W-1]));
+      near[c]        = s3_det_r[c] || s3_pre_hit_r[c] || (!s3_first_r && gap[GAP_W-1]);
+      bridge_span[c] = SPAN_W'(since_r[c]) + SPAN_W'(s3_next_r[c]) + SPAN_W'(2);
+      bridged[c]     = !s3_first_r && s3_next_found_r[c] &&
+                       (bridge_span[c] <= SPAN_W'(bridge_gap));
+      masked[c]      = s3_on && (near[c] || bridged[c]);
       before_near[c] = !s3_first_r && !gap[GAP_W-1] && (gap < GAP_W'(AFTER_N));
       before_dist[c] = RIM_DIST_W'(gap) + RIM_DIST_W'(1);
       for (int k = 0; k < AFTER_N; k++) begin
@@ -465,6 +526,59 @@ module fw_rim_mask
   lanes_t                 out_dist_set;
   lanes_t                 out_dist_long;
 
+  // Bridged samples followed to the output, and the mask of the output
+  // vector before
+  lanes_t                 s4_bridged_r;
+  lanes_t                 out_bridged_r;
+  lanes_t                 prev_bridged_r;
+  lanes_t                 prev_mask_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s4_bridged_r   <= '0;
+      out_bridged_r  <= '0;
+      prev_bridged_r <= '0;
+      prev_mask_r    <= '0;
+    end else begin
+      s4_bridged_r  <= (s3_valid_r && s3_on) ? bridged : '0;
+      out_bridged_r <= s4_valid_r ? s4_bridged_r : '0;
+      if (info_r.valid) begin
+        prev_bridged_r <= out_bridged_r;
+        prev_mask_r    <= mask_r;
+      end
+    end
+  end
+
+  // Bridge cases in stage 4. A cut bridge is an unmasked sample whose chirp
+  // ends less than GAP after the detection before it. ahead below LOOK marks
+  // the true end of the chirp.
+  logic [RIM_LOOK_W-1:0]  s1_ahead_r;
+  logic [RIM_LOOK_W-1:0]  s2_ahead_r;
+  logic [RIM_LOOK_W-1:0]  s3_ahead_r;
+  lanes_t                 bridge_in_chirp;
+  lanes_t                 bridge_alone;
+  lanes_t                 bridge_exact;
+  lanes_t                 bridge_cut;
+
+  always_ff @(posedge i_clk) begin
+    s1_ahead_r <= i_launch.ahead;
+    s2_ahead_r <= s1_ahead_r;
+    s3_ahead_r <= s2_ahead_r;
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_RX; c++) begin
+      bridge_in_chirp[c] = SPAN_W'(s3_next_r[c]) < SPAN_W'(s3_ahead_r);
+      bridge_alone[c]    = s3_valid_r && s3_on && bridged[c] && !near[c];
+      bridge_exact[c]    = s3_valid_r && s3_on && bridged[c] &&
+                           (bridge_span[c] == SPAN_W'(bridge_gap));
+      bridge_cut[c]      = s3_valid_r && s3_on && !s3_first_r && !masked[c] &&
+                           (s3_ahead_r < RIM_LOOK_W'(LOOK)) &&
+                           (SPAN_W'(since_r[c]) + SPAN_W'(s3_ahead_r) + SPAN_W'(1) <
+                            SPAN_W'(bridge_gap));
+    end
+  end
+
   assign out_mode  = i_active[info_r.sel].mode;
   assign out_taper = i_active[info_r.sel].taper;
   assign out_ch_en = i_active[info_r.sel].ch_en[NUM_RX-1:0];
@@ -525,6 +639,30 @@ module fw_rim_mask
   a_bursts_masked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_info.valid && o_info.last |-> o_info.rpt_bursts <= o_info.rpt_masked)
   else $error("fw_rim_mask: more bursts than masked vectors");
+
+  // A bridged sample lies between two masked samples of its chirp, so it is
+  // never the nearest masked sample of an unmasked one, and the distances,
+  // which are taken from PRE and POST alone, stay exact
+  a_bridge_before : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_info.valid |-> (out_bridged_r & ~(o_info.first ? '0 : prev_mask_r)) == '0)
+  else $error("fw_rim_mask: bridged sample without a masked sample before it");
+
+  a_bridge_after : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_info.valid |-> (prev_bridged_r & ~(o_info.first ? '0 : o_mask)) == '0)
+  else $error("fw_rim_mask: bridged sample without a masked sample after it");
+
+  a_bridge_reach : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s3_valid_r && s3_on |-> (bridged & ~bridge_in_chirp) == '0)
+  else $error("fw_rim_mask: bridge to a detection past the chirp's end");
+
+  cp_bridge_sample : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    bridge_alone != '0);
+
+  cp_bridge_exact_gap : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    bridge_exact != '0);
+
+  cp_bridge_cut_end : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    bridge_cut != '0);
   // verilog_format: on
 `endif
 
