@@ -112,6 +112,7 @@ module tb_rim_detect #(
   int              takes;
   int              carried_loads;
   int              starves;
+  int              held_by_gap;
 
   function automatic void fail(input string reason);
     errors++;
@@ -119,8 +120,8 @@ module tb_rim_detect #(
   endfunction
 
   function automatic void ref_reset();
-    ref_copy[0]  = RIM_SETTINGS_RESET;
-    ref_copy[1]  = RIM_SETTINGS_RESET;
+    ref_copy[0]  = rim_settings_reset(NUM_RX);
+    ref_copy[1]  = rim_settings_reset(NUM_RX);
     ref_sel      = 1'b0;
     ref_open     = 1'b0;
     ref_accepted = 0;
@@ -130,7 +131,7 @@ module tb_rim_detect #(
     ref_pos      = 0;
     det_queue.delete();
     for (int c = 0; c < NUM_RX; c++) begin
-      ref_level[c]   = int'(RIM_RST_LEVEL_INIT);
+      ref_level[c]   = int'(RIM_LEVEL_RESET);
       ref_sum[c]     = 0;
       ref_count[c]   = 0;
       ref_pending[c] = 1'b0;
@@ -149,6 +150,7 @@ module tb_rim_detect #(
     int                order;
     int                votes;
     int                need;
+    int                hold;
     logic              seen;
 
     order   = cfg.diff2 ? 2 : 1;
@@ -212,12 +214,17 @@ module tb_rim_detect #(
     if (!cfg.joint) result = hit;
     else if (votes >= need) result = cfg.ch_en[NUM_RX-1:0];
 
-    // Steps 4 and 5
+    // Steps 4 and 5, with the hold-off max(POST, GAP)
+    hold = (cfg.gap > cfg.post) ? int'(cfg.gap) : int'(cfg.post);
     for (int c = 0; c < NUM_RX; c++) begin
       logic counted;
       counted = cfg.ch_en[c] && (ref_pos >= order);
       if (result[c]) ref_last_det[c] = ref_pos;
-      if (counted && (ref_last_det[c] < ref_pos - int'(cfg.post))) begin
+      if (counted && (ref_last_det[c] >= ref_pos - hold)
+          && (ref_last_det[c] < ref_pos - int'(cfg.post))) begin
+        held_by_gap++;
+      end
+      if (counted && (ref_last_det[c] < ref_pos - hold)) begin
         ref_starve[c] = 0;
         ref_sum[c] += h[c];
         ref_count[c]++;
@@ -261,7 +268,7 @@ module tb_rim_detect #(
   function automatic rim_settings_t random_settings();
     rim_settings_t s;
     int            pick;
-    s = RIM_SETTINGS_RESET;
+    s = rim_settings_reset(NUM_RX);
     pick = $urandom_range(9);
     s.mode = (pick < 2) ? RIM_MODE_BYPASS : ((pick < 6) ? RIM_MODE_DETECT : RIM_MODE_SUPPRESS);
     s.ch_en = ($urandom_range(9) == 0) ? RIM_MAX_RX'($urandom) : '1;
@@ -271,11 +278,13 @@ module tb_rim_detect #(
     s.level_shift = ($urandom_range(3) == 0) ? RIM_SHIFT_W'($urandom_range(10, 3)) :
                                                RIM_SHIFT_W'($urandom_range(5, 3));
     s.level_carry = ($urandom_range(3) != 0);
-    s.level_init = ($urandom_range(2) == 0) ? RIM_RST_LEVEL_INIT : RIM_LEVEL_W'($urandom_range(3000));
+    s.level_init = ($urandom_range(2) == 0) ? RIM_LEVEL_RESET : RIM_LEVEL_W'($urandom_range(3000));
     s.thr_mult = ($urandom_range(9) == 0) ? RIM_MULT_W'($urandom) : RIM_MULT_W'($urandom_range(40, 12));
     s.thr_floor = ($urandom_range(4) == 0) ? RIM_LEVEL_W'($urandom) : RIM_LEVEL_W'($urandom_range(40));
     s.clip_level = ($urandom_range(4) == 0) ? RIM_CLIP_W'($urandom_range(32768, 2000)) : '0;
     s.post = ($urandom_range(4) == 0) ? RIM_POST_W'($urandom) : RIM_POST_W'($urandom_range(6));
+    s.gap = ($urandom_range(2) == 0) ? '0 : (($urandom_range(3) == 0) ? RIM_GAP_W'($urandom) :
+                                                                        RIM_GAP_W'($urandom_range(12)));
     s.pre = RIM_PRE_W'($urandom);
     s.taper = RIM_TAPER_W'($urandom);
     s.heavy_limit = RIM_RPT_W'($urandom);
@@ -369,8 +378,8 @@ module tb_rim_detect #(
       open_due   = 1'b0;
       mode_due   = RIM_MODE_BYPASS;
       for (int c = 0; c < NUM_RX; c++) begin
-        level_d1[c] = int'(RIM_RST_LEVEL_INIT);
-        level_d2[c] = int'(RIM_RST_LEVEL_INIT);
+        level_d1[c] = int'(RIM_LEVEL_RESET);
+        level_d2[c] = int'(RIM_LEVEL_RESET);
       end
     end else begin
       // Outputs of the cycle that ends here
@@ -441,7 +450,7 @@ module tb_rim_detect #(
   always @(posedge clk) begin
     if (!rst_n) begin
       pending <= 1'b0;
-      shadow  <= RIM_SETTINGS_RESET;
+      shadow  <= rim_settings_reset(NUM_RX);
     end else if (take) begin
       pending <= 1'b0;
     end else if (!pending && ($urandom_range(299) == 0)) begin
@@ -459,6 +468,7 @@ module tb_rim_detect #(
     takes         = 0;
     carried_loads = 0;
     starves       = 0;
+    held_by_gap   = 0;
     chirp_left    = 0;
     burst_left    = 0;
     idle_left     = 0;
@@ -492,11 +502,13 @@ module tb_rim_detect #(
 
     $display("vectors %0d, seen %0d, detections %0d, level changes %0d, takes %0d, carried %0d, starved %0d",
              vectors, seen_vectors, detections, level_changes, takes, carried_loads, starves);
+    $display("vectors held off by GAP alone %0d", held_by_gap);
     if (det_queue.size() != 0) fail("vectors left without a detection output");
     if (detections < 100) fail("too few detections");
     if (level_changes < 100) fail("too few level changes");
     if (takes < 10) fail("too few settings changes");
     if (starves < 3) fail("too few starved channels");
+    if (held_by_gap < 100) fail("too few vectors held off by GAP alone");
     if (errors == 0) begin
       $display("RESULT PASS rim_detect");
       $finish;

@@ -226,7 +226,7 @@ module tb_rim_out
     checked = 0;
     tapered = 0;
     rst_n   = 1'b0;
-    active  = {RIM_SETTINGS_RESET, RIM_SETTINGS_RESET};
+    active  = {rim_settings_reset(NUM_RX), rim_settings_reset(NUM_RX)};
     info    = '0;
     mask    = '0;
     distance    = '0;

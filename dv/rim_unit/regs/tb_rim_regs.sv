@@ -2,10 +2,21 @@
 // tb_rim_regs.sv : unit testbench of the interference block registers
 // ============================================================================
 
-module tb_rim_regs;
+module tb_rim_regs #(
+    parameter int NUM_RX = 4
+);
   import fw_rim_pkg::*;
 
-  localparam int NUM_RX = 4;
+  localparam logic [RIM_MAX_RX-1:0] BUILD_CH = RIM_MAX_RX'((1 << NUM_RX) - 1);
+
+  // The register header, to check its reset values and MASK fields
+  import "DPI-C" function int unsigned tb_rim_header_reset(input int unsigned addr,
+                                                          input int unsigned num_rx);
+  import "DPI-C" function int unsigned tb_rim_header_mask(input int unsigned pre,
+                                                         input int unsigned post,
+                                                         input int unsigned taper,
+                                                         input int unsigned gap);
+  import "DPI-C" function int unsigned tb_rim_header_gap(input int unsigned word);
 
   logic                               clk = 1'b0;
   logic                               rst_n;
@@ -151,8 +162,69 @@ module tb_rim_regs;
   endtask
 
   // ==========================================================================
+  // Register words
+  // ==========================================================================
+
+  function automatic logic [31:0] mask_word(input int pre, input int post, input int taper,
+                                            input int gap);
+    return 32'(pre) | (32'(post) << RIM_MASK_POST_LSB) | (32'(taper) << RIM_MASK_TAPER_LSB)
+         | (32'(gap) << RIM_MASK_GAP_LSB);
+  endfunction
+
+  // A settings register as it reads for the settings s
+  function automatic logic [31:0] settings_word(input logic [11:0] addr, input rim_settings_t s);
+    case (addr)
+      RIM_REG_MODE:        return 32'(s.mode);
+      RIM_REG_CH_EN:       return 32'(s.ch_en);
+      RIM_REG_DETECT:      return 32'(s.joint) | (32'(s.votes) << RIM_DETECT_VOTES_LSB)
+                                | (32'(s.diff2 ? 2 : 1) << RIM_DETECT_ORDER_LSB);
+      RIM_REG_LEVEL_CTRL:  return 32'(s.level_shift) | (32'(s.level_carry) << RIM_LEVEL_CARRY);
+      RIM_REG_LEVEL_INIT:  return 32'(s.level_init);
+      RIM_REG_THR_MULT:    return 32'(s.thr_mult);
+      RIM_REG_THR_FLOOR:   return 32'(s.thr_floor);
+      RIM_REG_CLIP_LEVEL:  return 32'(s.clip_level);
+      RIM_REG_MASK:        return mask_word(s.pre, s.post, s.taper, s.gap);
+      RIM_REG_HEAVY_LIMIT: return 32'(s.heavy_limit);
+      default:             return 'x;
+    endcase
+  endfunction
+
+  // Reset value of a settings register, from the package and the header
+  task automatic rd_reset(input logic [11:0] addr, input rim_settings_t s);
+    logic [31:0] word;
+    word = settings_word(addr, s);
+    if (tb_rim_header_reset(32'(addr), NUM_RX) != word) begin
+      $error("register %h: header reset %h, package %h", addr,
+             tb_rim_header_reset(32'(addr), NUM_RX), word);
+      errors++;
+    end
+    rd(addr, word);
+  endtask
+
+  // MASK write and read back, with the bits outside its fields set
+  task automatic mask_round_trip(input int pre, input int post, input int taper, input int gap);
+    logic [31:0] word;
+    word = mask_word(pre, post, taper, gap);
+    if (tb_rim_header_mask(pre, post, taper, gap) != word
+        || tb_rim_header_gap(word) != 32'(gap)) begin
+      $error("MASK %h: header packs %h", word, tb_rim_header_mask(pre, post, taper, gap));
+      errors++;
+    end
+    wr(RIM_REG_MASK, word | 32'hC0C0_00C0);
+    rd(RIM_REG_MASK, word);
+    if ((shadow.pre != RIM_PRE_W'(pre)) || (shadow.post != RIM_POST_W'(post))
+        || (shadow.taper != RIM_TAPER_W'(taper)) || (shadow.gap != RIM_GAP_W'(gap))) begin
+      $error("shadow MASK fields %0d %0d %0d %0d, expected %0d %0d %0d %0d", shadow.pre,
+             shadow.post, shadow.taper, shadow.gap, pre, post, taper, gap);
+      errors++;
+    end
+  endtask
+
+  // ==========================================================================
   // Checks
   // ==========================================================================
+
+  rim_settings_t reset_settings;
 
   initial begin
     rst_n         = 1'b0;
@@ -173,24 +245,36 @@ module tb_rim_regs;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
-    // Reset values
-    rd(RIM_REG_ID, 32'h52490100);
+    // Reset values, each the build's value in the package and in the header
+    reset_settings       = rim_settings_reset(NUM_RX);
+    reset_settings.ch_en = BUILD_CH;
+    rd(RIM_REG_ID, 32'h52490101);
+    if (tb_rim_header_reset(32'(RIM_REG_ID), NUM_RX) != 32'h52490101) begin
+      $error("header ID reset %h", tb_rim_header_reset(32'(RIM_REG_ID), NUM_RX));
+      errors++;
+    end
+    if (tb_rim_header_reset(32'(RIM_REG_LEVEL), NUM_RX) != 32'(RIM_LEVEL_RESET)) begin
+      $error("header LEVEL reset %h", tb_rim_header_reset(32'(RIM_REG_LEVEL), NUM_RX));
+      errors++;
+    end
     rd(RIM_REG_BUILD, 32'(NUM_RX));
-    rd(RIM_REG_MODE, 0);
-    rd(RIM_REG_CH_EN, 32'hF);
-    rd(RIM_REG_DETECT, 32'h221);
-    rd(RIM_REG_LEVEL_CTRL, 32'h108);
-    rd(RIM_REG_LEVEL_INIT, 32'h3FFFF);
-    rd(RIM_REG_THR_MULT, 31);
-    rd(RIM_REG_THR_FLOOR, 8);
-    rd(RIM_REG_CLIP_LEVEL, 0);
-    rd(RIM_REG_MASK, 32'h80C0C);
-    rd(RIM_REG_HEAVY_LIMIT, 64);
+    rd_reset(RIM_REG_MODE, reset_settings);
+    rd_reset(RIM_REG_CH_EN, reset_settings);
+    rd_reset(RIM_REG_DETECT, reset_settings);
+    rd_reset(RIM_REG_LEVEL_CTRL, reset_settings);
+    rd_reset(RIM_REG_LEVEL_INIT, reset_settings);
+    rd_reset(RIM_REG_THR_MULT, reset_settings);
+    rd_reset(RIM_REG_THR_FLOOR, reset_settings);
+    rd_reset(RIM_REG_CLIP_LEVEL, reset_settings);
+    rd_reset(RIM_REG_MASK, reset_settings);
+    rd_reset(RIM_REG_HEAVY_LIMIT, reset_settings);
     rd(RIM_REG_APPLY, 0);
     rd(RIM_REG_STATUS, 32'h12);
     rd(RIM_REG_RPT_FLAGS, 0);
-    for (int c = 0; c < RIM_MAX_RX; c++) rd(RIM_REG_LEVEL + 12'(4 * c), 32'(level[c]));
-    if (shadow != RIM_SETTINGS_RESET) begin
+    for (int c = 0; c < RIM_MAX_RX; c++) begin
+      rd(RIM_REG_LEVEL + 12'(4 * c), (c < NUM_RX) ? 32'(level[c]) : '0);
+    end
+    if (shadow != reset_settings) begin
       $error("shadow not at reset");
       errors++;
     end
@@ -208,22 +292,31 @@ module tb_rim_regs;
     wr(RIM_REG_LEVEL_CTRL, 32'h102, 1'b1);
     wr(RIM_REG_LEVEL_CTRL, 32'h10B, 1'b1);
     wr(RIM_REG_MASK, 32'h0C0303, 1'b1);
+    wr(RIM_REG_MASK, 32'h2A0C0303, 1'b1);
     rd(RIM_REG_MODE, 0);
-    rd(RIM_REG_MASK, 32'h80C0C);
+    rd_reset(RIM_REG_MASK, reset_settings);
+
+    // Every GAP is legal, and the fields around it keep their own bits
+    for (int gap = 0; gap <= RIM_GAP_MAX; gap++) begin
+      mask_round_trip(gap % 64, 255 - gap, 8 << (gap % 3), gap);
+    end
+    mask_round_trip(0, 0, 0, 0);
+    mask_round_trip(63, 255, 32, 63);
 
     // Settings writes
     wr(RIM_REG_MODE, 32'hFFFF_FFF2);
     wr(RIM_REG_DETECT, 32'h00000170);
     wr(RIM_REG_LEVEL_CTRL, 32'h0000000A);
-    wr(RIM_REG_MASK, 32'h00203F3F);
+    wr(RIM_REG_MASK, 32'h2A203F3F);
     wr(RIM_REG_CH_EN, 32'hFFFF_FFF5);
     rd(RIM_REG_MODE, 2);
     rd(RIM_REG_DETECT, 32'h170);
     rd(RIM_REG_LEVEL_CTRL, 32'h00A);
-    rd(RIM_REG_MASK, 32'h203F3F);
-    rd(RIM_REG_CH_EN, 32'h5);
+    rd(RIM_REG_MASK, 32'h2A203F3F);
+    rd(RIM_REG_CH_EN, 32'h5 & 32'(BUILD_CH));
     if ((shadow.mode != RIM_MODE_SUPPRESS) || shadow.diff2 || (shadow.votes != 7)
-        || shadow.joint || (shadow.taper != 32) || (shadow.pre != 63) || (shadow.post != 63)) begin
+        || shadow.joint || (shadow.taper != 32) || (shadow.pre != 63) || (shadow.post != 63)
+        || (shadow.gap != 42)) begin
       $error("shadow fields wrong");
       errors++;
     end
@@ -234,14 +327,36 @@ module tb_rim_regs;
     wr(RIM_REG_APPLY, 1);
     rd(RIM_REG_STATUS, 32'h13);
     wr(RIM_REG_THR_MULT, 7, 1'b1);
+    wr(RIM_REG_MASK, 32'h3F203F3F, 1'b1);
     wr(RIM_REG_IRQ_EN, 7);
     rd(RIM_REG_THR_MULT, 31);
+    rd(RIM_REG_MASK, 32'h2A203F3F);
+    if (shadow.gap != 42) begin
+      $error("committed GAP %0d changed while pending", shadow.gap);
+      errors++;
+    end
     take <= 1'b1;
     @(posedge clk);
     take <= 1'b0;
     rd(RIM_REG_STATUS, 32'h12);
     wr(RIM_REG_THR_MULT, 7);
     rd(RIM_REG_THR_MULT, 7);
+
+    // A GAP change alone is committed like any other setting
+    mask_round_trip(63, 63, 32, 5);
+    wr(RIM_REG_APPLY, 1);
+    rd(RIM_REG_STATUS, 32'h13);
+    wr(RIM_REG_MASK, mask_word(63, 63, 32, 6), 1'b1);
+    rd(RIM_REG_MASK, mask_word(63, 63, 32, 5));
+    take <= 1'b1;
+    @(posedge clk);
+    take <= 1'b0;
+    if (shadow.gap != 5) begin
+      $error("committed GAP %0d, expected 5", shadow.gap);
+      errors++;
+    end
+    rd(RIM_REG_STATUS, 32'h12);
+    mask_round_trip(63, 63, 32, 6);
 
     // Reports, counters and interrupts
     report(100, 2, 1'b1, 1'b0);

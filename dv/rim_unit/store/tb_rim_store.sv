@@ -99,18 +99,24 @@ module tb_rim_store;
   function automatic rim_settings_t random_settings(input rim_mode_e mode);
     rim_settings_t s;
     int            tapers[5] = '{0, 4, 8, 16, 32};
-    s             = RIM_SETTINGS_RESET;
+    s             = rim_settings_reset(NUM_RX);
     s.mode        = mode;
     s.pre         = RIM_PRE_W'($urandom_range(0, 3) == 0 ? $urandom_range(0, 63) :
                                                            $urandom_range(0, 6));
     s.post        = RIM_POST_W'($urandom_range(0, 3) == 0 ? $urandom_range(0, 255) :
                                                             $urandom_range(0, 6));
     s.taper       = RIM_TAPER_W'(tapers[$urandom_range(0, 4)]);
+    s.gap         = RIM_GAP_W'($urandom_range(0, 3) == 0 ? 0 :
+                               ($urandom_range(0, 2) == 0 ? $urandom_range(0, 63) :
+                                                            $urandom_range(1, 16)));
     s.heavy_limit = RIM_RPT_W'($urandom_range(0, 40));
     // A shrunk build looks only LOOK vectors ahead
     if (LOOK < RIM_LOOK && int'(s.pre) + int'(s.taper) > LOOK) begin
       s.pre   = RIM_PRE_W'(int'(s.pre) % (LOOK / 2 + 1));
       s.taper = (LOOK - int'(s.pre) >= 4) ? RIM_TAPER_W'(4) : '0;
+    end
+    if (LOOK < RIM_GAP_MAX && int'(s.gap) > LOOK + 1) begin
+      s.gap = RIM_GAP_W'(int'(s.gap) % (LOOK + 2));
     end
     return s;
   endfunction
@@ -199,22 +205,96 @@ module tb_rim_store;
     return close_cycle + FLAG_LAT + 1;
   endfunction
 
-  function automatic logic ref_mask(input int v, input int ch);
+  // Detection of channel ch at position k of chirp c, none outside it
+  function automatic logic det_at(input int c, input int k, input int ch);
+    return (k >= 0) && (k < chirp_len[c]) && vec_det[chirp_start[c] + k][ch];
+  endfunction
+
+  // Nearest detections before and after position n, and whether they
+  // bridge it
+  function automatic logic ref_bridge(input int c, input int n, input int ch, input int gap,
+                                      output int span);
+    int prior;
+    int later;
+    prior = -1;
+    later = -1;
+    span  = 0;
+    for (int k = n - 1; k >= 0; k--) begin
+      if (det_at(c, k, ch)) begin
+        prior = k;
+        break;
+      end
+    end
+    for (int k = n + 1; k < chirp_len[c]; k++) begin
+      if (det_at(c, k, ch)) begin
+        later = k;
+        break;
+      end
+    end
+    if (prior < 0 || later < 0) begin
+      return 1'b0;
+    end
+    span = later - prior;
+    return span <= gap;
+  endfunction
+
+  function automatic logic ref_near(input int v, input int ch);
     int            c;
     int            n;
     rim_settings_t s;
     c = vec_chirp[v];
     n = vec_pos[v];
     s = active[vec_sel[v]];
-    if (s.mode != RIM_MODE_DETECT && s.mode != RIM_MODE_SUPPRESS) begin
-      return 1'b0;
-    end
     for (int k = n - int'(s.post); k <= n + int'(s.pre); k++) begin
-      if (k >= 0 && k < chirp_len[c] && vec_det[chirp_start[c] + k][ch]) begin
+      if (det_at(c, k, ch)) begin
         return 1'b1;
       end
     end
     return 1'b0;
+  endfunction
+
+  function automatic logic ref_mask(input int v, input int ch);
+    int            span;
+    rim_settings_t s;
+    s = active[vec_sel[v]];
+    if (s.mode != RIM_MODE_DETECT && s.mode != RIM_MODE_SUPPRESS) begin
+      return 1'b0;
+    end
+    return ref_near(v, ch) || ref_bridge(vec_chirp[v], vec_pos[v], ch, int'(s.gap), span);
+  endfunction
+
+  // Bridge cases that the run must reach: a sample masked by the bridge
+  // alone, one whose detections are exactly GAP apart, and an unmasked one
+  // whose chirp ends less than GAP after the detection before it
+  int bridge_alone;
+  int bridge_exact;
+  int bridge_cut;
+
+  function automatic void count_bridge(input int v, input int ch);
+    int            c;
+    int            n;
+    int            span;
+    int            last_det;
+    rim_settings_t s;
+    c = vec_chirp[v];
+    n = vec_pos[v];
+    s = active[vec_sel[v]];
+    if (s.mode != RIM_MODE_DETECT && s.mode != RIM_MODE_SUPPRESS) begin
+      return;
+    end
+    if (ref_bridge(c, n, ch, int'(s.gap), span)) begin
+      bridge_alone += int'(!ref_near(v, ch));
+      bridge_exact += int'(span == int'(s.gap));
+    end else if (!ref_near(v, ch)) begin
+      last_det = -1;
+      for (int k = n - 1; k >= 0; k--) begin
+        if (det_at(c, k, ch)) begin
+          last_det = k;
+          break;
+        end
+      end
+      bridge_cut += int'(last_det >= 0 && chirp_len[c] - 1 - last_det < int'(s.gap));
+    end
   endfunction
 
   function automatic int ref_dist(input int v, input int ch);
@@ -338,6 +418,7 @@ module tb_rim_store;
         fail("info tags", v);
       end
       for (int ch = 0; ch < NUM_RX; ch++) begin
+        count_bridge(v, ch);
         vec_masked[v][ch] = ref_mask(v, ch);
         if (mask[ch] != vec_masked[v][ch]) begin
           fail($sformatf("mask of channel %0d is %0b", ch, mask[ch]), v);
@@ -387,17 +468,20 @@ module tb_rim_store;
     void'($urandom(seed));
     active[0] = random_settings(RIM_MODE_SUPPRESS);
     active[1] = random_settings(($urandom_range(0, 2) == 0) ? RIM_MODE_BYPASS : RIM_MODE_DETECT);
-    $display("tb_rim_store: copy 0 pre %0d post %0d taper %0d, copy 1 mode %0d pre %0d post %0d taper %0d",
-             active[0].pre, active[0].post, active[0].taper, active[1].mode, active[1].pre,
-             active[1].post, active[1].taper);
+    $display("tb_rim_store: copy 0 pre %0d post %0d taper %0d gap %0d, copy 1 mode %0d pre %0d post %0d taper %0d gap %0d",
+             active[0].pre, active[0].post, active[0].taper, active[0].gap, active[1].mode,
+             active[1].pre, active[1].post, active[1].taper, active[1].gap);
     make_plan();
-    cyc      = 0;
-    errors   = 0;
-    launches = 0;
-    results  = 0;
-    rst_n    = 1'b0;
-    in_vec   = '0;
-    flag_vec = '0;
+    cyc          = 0;
+    errors       = 0;
+    bridge_alone = 0;
+    bridge_exact = 0;
+    bridge_cut   = 0;
+    launches     = 0;
+    results      = 0;
+    rst_n        = 1'b0;
+    in_vec       = '0;
+    flag_vec     = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     wait (cyc >= vec_cycle[num_vec-1] + 200);
@@ -412,6 +496,8 @@ module tb_rim_store;
     end else begin
       $display("tb_rim_store: PASS, %0d vectors in %0d chirps", num_vec, CHIRPS);
     end
+    $display("tb_rim_store: bridged alone %0d, at exactly GAP %0d, cut by the chirp's end %0d",
+             bridge_alone, bridge_exact, bridge_cut);
     $finish;
   end
 
