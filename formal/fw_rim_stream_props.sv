@@ -13,7 +13,8 @@ module fw_rim_stream_props
   parameter int CNT_W      = ADDR_W + 1,
   parameter int AGE_W      = $clog2(DELAY + 5),
   parameter int GAP_W      = $clog2(APPLY_GAP) + 1,
-  parameter int OUT_TAGS_W = 2 * RIM_RPT_W + 4
+  parameter int OUT_TAGS_W = 2 * RIM_RPT_W + 4,
+  parameter int NEXT_W     = $clog2(RIM_GAP_MAX + 1)
 ) (
   input logic                              i_clk,
   input logic                              i_rst_n,
@@ -75,6 +76,8 @@ module fw_rim_stream_props
   input logic [4:1]                        mask_last,
   input logic [4:1]                        mask_tag,
   input logic [4:1]                        mask_sel,
+  input logic [NUM_RX-1:0]                 bridge_found,
+  input logic [NUM_RX-1:0][NEXT_W-1:0]     bridge_next,
 
   // Output stages
   input logic [2:1]                        out_valid,
@@ -218,6 +221,25 @@ module fw_rim_stream_props
   end
 
   // ==========================================================================
+  // Look-ahead of the vector in mask stage 4
+  // ==========================================================================
+
+  // The bridge takes the nearest detection after the vector, at offset
+  // bridge_next + 1, which must lie within the launch's look-ahead
+  logic [3:1][RIM_LOOK_W-1:0] ahead_r;
+  logic [NUM_RX-1:0]          bridge_in_chirp;
+
+  always_ff @(posedge i_clk) begin
+    ahead_r <= {ahead_r[2:1], launch.ahead};
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_RX; c++) begin
+      bridge_in_chirp[c] = !bridge_found[c] || (RIM_LOOK_W'(bridge_next[c]) < ahead_r[3]);
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
 
@@ -307,6 +329,10 @@ module fw_rim_stream_props
   // Any APPLY_GAP above DELAY + 12 keeps the copies apart
   f_stale_gap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(in_flight && (sel_r != in_sel_r)) || (in_gap_r <= GAP_W'(STALE_GAP_MAX)));
+
+  // The bridge never reaches a detection past the chirp's end
+  f_bridge_reach : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !mask_valid[3] || (bridge_in_chirp == '1));
 `else
   a_in_accept : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     in_vec.valid == present_2_r.accept && in_vec.first == (present_2_r.accept && present_2_r.first)
@@ -340,6 +366,11 @@ module fw_rim_stream_props
     in_flight && sel_r != in_sel_r |-> in_gap_r <= GAP_W'(STALE_GAP_MAX))
   else $error("fw_rim_stream_props: %0d vectors accepted since a change under a vector in flight",
               in_gap_r);
+
+  a_bridge_reach : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mask_valid[3] |-> bridge_in_chirp == '1)
+  else $error("fw_rim_stream_props: bridge to a detection past the chirp's end, look-ahead %0d",
+              ahead_r[3]);
 `endif
   // verilog_format: on
 
@@ -403,6 +434,8 @@ bind fw_rim_top fw_rim_stream_props #(
   .mask_last      ({u_mask.s4_last_r, u_mask.s3_last_r, u_mask.s2_last_r, u_mask.s1_last_r}),
   .mask_tag       ({u_mask.s4_tag_r, u_mask.s3_tag_r, u_mask.s2_tag_r, u_mask.s1_tag_r}),
   .mask_sel       ({u_mask.s4_sel_r, u_mask.s3_sel_r, u_mask.s2_sel_r, u_mask.s1_sel_r}),
+  .bridge_found   (u_mask.s3_next_found_r),
+  .bridge_next    (u_mask.s3_next_r),
   .out_valid      ({u_out.s2_valid_r, u_out.s1_valid_r}),
   .out_tags       ({u_out.s2_tags_r, u_out.s1_tags_r}),
   .out_sample     ({u_out.s2_sample_r, u_out.s1_sample_r}),
