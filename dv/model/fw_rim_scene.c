@@ -131,6 +131,8 @@ static struct {
   double   loss_sum;
   double   loss_count;
   double   alone_worst;
+  double   alone_sum;
+  double   alone_count;
   double   control_raw;
   double   control_ref;
   double   control_min;
@@ -154,6 +156,16 @@ static struct {
   double   spread_ref;
   double   spread_plain;
   double   spread_count;
+
+  /* masked runs of bursts, and burst pairs */
+  double   run_bursts;
+  double   run_length;
+  double   run_masked;
+  double   run_all;
+  double   run_holed;
+  double   pairs;
+  double   pairs_joined;
+  double   pair_masked;
 } s;
 
 static chirp_t slot[SLOTS];
@@ -445,16 +457,46 @@ static void set_relative(chirp_t *chirp, int k, int db_min, int db_max) {
   }
 }
 
-int fw_rim_scene_chirp(int length, int bursts_min, int bursts_max, int db_min, int db_max,
-                       int cover_permille) {
-  static double base[MAX_LEN][MAX_RX];
+/* Sweep of burst k from near one band edge through zero to near the other,
+   as when another radar's chirp crosses the receive band */
+static void add_burst(chirp_t *chirp, int k, int db_min, int db_max) {
+  burst_t *b  = &chirp->burst[k];
+  double   f0 = between(SWEEP_EDGE_MIN, 0.5);
+  double   f1 = -between(SWEEP_EDGE_MIN, 0.5);
+  double   gain[MAX_RX];
+  double   offset[MAX_RX];
+  double   amplitude;
+
+  if (uniform() < 0.5) {
+    f0 = -f0;
+    f1 = -f1;
+  }
+  b->db     = between(db_min, db_max);
+  b->f0     = f0;
+  b->f1     = f1;
+  amplitude = s.sigma * sqrt(2.0) * pow(10.0, b->db / 20.0);
+  for (int c = 0; c < s.nrx; c++) {
+    gain[c]   = between(GAIN_MIN, GAIN_MAX);
+    offset[c] = between(0.0, 2.0 * PI);
+  }
+  for (int t = 0; t < b->length; t++) {
+    double sweep = 2.0 * PI * (f0 * t + 0.5 * (f1 - f0) * t * t / (b->length - 1));
+    double level = amplitude * envelope(t, b->length);
+    for (int c = 0; c < s.nrx; c++)
+      chirp->interference[b->start + t][c] = (float)(level * gain[c] * cos(sweep + offset[c]));
+  }
+  if (s.relative) set_relative(chirp, k, db_min, db_max);
+  chirp->covered += b->length;
+}
+
+/* Noise, leakage and tones of a new chirp, without bursts */
+static chirp_t *new_chirp(int length, double (*base)[MAX_RX]) {
   chirp_t *chirp;
   int      id = s.next_id++;
   double (*phase)[MAX_RX];
 
   if (length > MAX_LEN) length = MAX_LEN;
   if (length < 1) length = 1;
-  if (bursts_max > MAX_BURSTS) bursts_max = MAX_BURSTS;
   chirp = &slot[id % SLOTS];
   memset(chirp->interference, 0, sizeof(chirp->interference));
   memset(chirp->mask, 0, sizeof(chirp->mask));
@@ -478,49 +520,54 @@ int fw_rim_scene_chirp(int length, int bursts_min, int bursts_max, int db_min, i
     }
   }
 
-  /* Another radar's chirp crosses the receive band, so each burst sweeps from
-     near one band edge through zero to near the other */
   for (int n = 0; n < length; n++)
     for (int c = 0; c < MAX_RX; c++) chirp->clean[n][c] = c < s.nrx ? quantize(base[n][c]) : 0;
+  chirp->bursts = 0;
+  return chirp;
+}
 
-  chirp->bursts = place_bursts(chirp, pick(bursts_min, bursts_max),
-                               (int)((long long)cover_permille * length / 1000));
-  for (int k = 0; k < chirp->bursts; k++) {
-    burst_t *b     = &chirp->burst[k];
-    double   f0    = between(SWEEP_EDGE_MIN, 0.5);
-    double   f1    = -between(SWEEP_EDGE_MIN, 0.5);
-    double   gain[MAX_RX];
-    double   offset[MAX_RX];
-    double   amplitude;
-    if (uniform() < 0.5) {
-      f0 = -f0;
-      f1 = -f1;
-    }
-    b->db     = between(db_min, db_max);
-    b->f0     = f0;
-    b->f1     = f1;
-    amplitude = s.sigma * sqrt(2.0) * pow(10.0, b->db / 20.0);
-    for (int c = 0; c < s.nrx; c++) {
-      gain[c]   = between(GAIN_MIN, GAIN_MAX);
-      offset[c] = between(0.0, 2.0 * PI);
-    }
-    for (int t = 0; t < b->length; t++) {
-      double sweep = 2.0 * PI * (f0 * t + 0.5 * (f1 - f0) * t * t / (b->length - 1));
-      double level = amplitude * envelope(t, b->length);
-      for (int c = 0; c < s.nrx; c++)
-        chirp->interference[b->start + t][c] = (float)(level * gain[c] * cos(sweep + offset[c]));
-    }
-    if (s.relative) set_relative(chirp, k, db_min, db_max);
-    chirp->covered += b->length;
-  }
-
-  for (int n = 0; n < length; n++) {
+static void finish_chirp(chirp_t *chirp, double (*base)[MAX_RX]) {
+  for (int n = 0; n < chirp->length; n++) {
     for (int c = 0; c < MAX_RX; c++) {
       chirp->x[n][c] = c < s.nrx ? quantize(base[n][c] + chirp->interference[n][c]) : 0;
       chirp->y[n][c] = 0;
     }
   }
-  return id;
+}
+
+int fw_rim_scene_chirp(int length, int bursts_min, int bursts_max, int db_min, int db_max,
+                       int cover_permille) {
+  static double base[MAX_LEN][MAX_RX];
+  chirp_t *chirp = new_chirp(length, base);
+
+  if (bursts_max > MAX_BURSTS) bursts_max = MAX_BURSTS;
+  chirp->bursts = place_bursts(chirp, pick(bursts_min, bursts_max),
+                               (int)((long long)cover_permille * length / 1000));
+  for (int k = 0; k < chirp->bursts; k++) add_burst(chirp, k, db_min, db_max);
+  finish_chirp(chirp, base);
+  return chirp->id;
+}
+
+/* Two bursts near the chirp centre with a given number of clean vectors
+   between them, for the bridge tests */
+int fw_rim_scene_pair(int length, int first_length, int second_length, int spacing, int db) {
+  static double base[MAX_LEN][MAX_RX];
+  chirp_t *chirp = new_chirp(length, base);
+  int      span  = first_length + spacing + second_length;
+  int      start = (chirp->length - span) / 2;
+
+  if (start < 0 || first_length < 2 || second_length < 2 || spacing < 0) {
+    finish_chirp(chirp, base);
+    return chirp->id;
+  }
+  chirp->bursts          = 2;
+  chirp->burst[0].start  = start;
+  chirp->burst[0].length = first_length;
+  chirp->burst[1].start  = start + first_length + spacing;
+  chirp->burst[1].length = second_length;
+  for (int k = 0; k < 2; k++) add_burst(chirp, k, db, db);
+  finish_chirp(chirp, base);
+  return chirp->id;
 }
 
 static chirp_t *find(int id) {
@@ -619,6 +666,12 @@ static int compare_power(const void *a, const void *b) {
 static int masked_vectors(const chirp_t *chirp) {
   int count = 0;
   for (int n = 0; n < chirp->length; n++) count += chirp->mask[n] != 0;
+  return count;
+}
+
+static int masked_in(const chirp_t *chirp, int first, int last) {
+  int count = 0;
+  for (int n = first; n <= last; n++) count += chirp->mask[n] != 0;
   return count;
 }
 
@@ -765,10 +818,56 @@ static void score_suppression(const chirp_t *chirp) {
         s.loss_sum += loss;
         if (loss > s.loss_worst) s.loss_worst = loss;
         loss = alone_loss(chirp, t, c, dist);
+        s.alone_sum += loss;
+        s.alone_count++;
         if (loss > s.alone_worst) s.alone_worst = loss;
       }
     }
   }
+}
+
+/* Every burst's masked run: the masked vectors of the runs that touch it,
+   counted for bursts of chirps covered at most LOSS_COVER, and a hole, an
+   unmasked vector between its first and last masked vector, counted for all */
+static void score_bursts(const chirp_t *chirp) {
+  int n     = chirp->length;
+  int small = chirp->covered * 1000 <= LOSS_COVER * n;
+
+  for (int k = 0; k < chirp->bursts; k++) {
+    const burst_t *b     = &chirp->burst[k];
+    int            end   = b->start + b->length;
+    int            first = -1;
+    int            last  = -1;
+    int            holed = 0;
+    for (int i = b->start; i < end; i++) {
+      if (!chirp->mask[i]) continue;
+      if (first < 0) first = i;
+      last = i;
+    }
+    for (int i = first; first >= 0 && i <= last; i++) holed |= !chirp->mask[i];
+    s.run_all++;
+    s.run_holed += holed;
+    if (!small) continue;
+    s.run_bursts++;
+    s.run_length += b->length;
+    if (first < 0) continue;
+    while (first > 0 && chirp->mask[first - 1]) first--;
+    while (last < n - 1 && chirp->mask[last + 1]) last++;
+    s.run_masked += holed ? masked_in(chirp, first, last) : last - first + 1;
+  }
+}
+
+/* A pair is joined when every vector between its two bursts is masked on
+   every channel */
+static void score_pair(const chirp_t *chirp) {
+  int all    = (1 << s.nrx) - 1;
+  int joined = 1;
+  if (chirp->bursts != 2) return;
+  for (int i = chirp->burst[0].start + chirp->burst[0].length; i < chirp->burst[1].start; i++)
+    if ((chirp->mask[i] & all) != all) joined = 0;
+  s.pairs++;
+  s.pairs_joined += joined;
+  s.pair_masked  += masked_vectors(chirp);
 }
 
 static int score_output(const chirp_t *chirp) {
@@ -808,6 +907,8 @@ int fw_rim_scene_score(int id, int flags) {
     }
   }
   if (flags & FW_RIM_SCORE_SUPPRESS) score_suppression(chirp);
+  if (flags & FW_RIM_SCORE_BURSTS) score_bursts(chirp);
+  if (flags & FW_RIM_SCORE_PAIR) score_pair(chirp);
   if (flags & FW_RIM_SCORE_OUTPUT) wrong = score_output(chirp);
   return wrong;
 }
@@ -860,6 +961,16 @@ double fw_rim_scene_figure(int what) {
     case FW_RIM_FIG_SPREAD_PLAIN:
       return s.spread_count > 0 ? s.spread_plain / s.spread_count : 0.0;
     case FW_RIM_FIG_LOSS_ALONE:    return s.alone_worst;
+    case FW_RIM_FIG_ALONE_MEAN:
+      return s.alone_count > 0 ? s.alone_sum / s.alone_count : 0.0;
+    case FW_RIM_FIG_RUN_BURSTS:    return s.run_bursts;
+    case FW_RIM_FIG_RUN_LENGTH:    return s.run_length;
+    case FW_RIM_FIG_RUN_MASKED:    return s.run_masked;
+    case FW_RIM_FIG_RUN_ALL:       return s.run_all;
+    case FW_RIM_FIG_RUN_HOLED:     return s.run_holed;
+    case FW_RIM_FIG_PAIRS:         return s.pairs;
+    case FW_RIM_FIG_PAIRS_JOINED:  return s.pairs_joined;
+    case FW_RIM_FIG_PAIR_MASKED:   return s.pair_masked;
     case FW_RIM_FIG_SIGMA_MIN:     return s.sigma_min;
     case FW_RIM_FIG_SIGMA_MAX:     return s.sigma_max;
     case FW_RIM_FIG_NOISE_DB_MIN:  return s.noise_db_min;

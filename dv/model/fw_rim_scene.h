@@ -20,6 +20,8 @@ extern "C" {
 #define FW_RIM_SCORE_FALSE        0x02
 #define FW_RIM_SCORE_SUPPRESS     0x04
 #define FW_RIM_SCORE_OUTPUT       0x08
+#define FW_RIM_SCORE_BURSTS       0x10
+#define FW_RIM_SCORE_PAIR         0x20
 
 /* Selectors of fw_rim_scene_figure */
 #define FW_RIM_FIG_BURSTS_PLAIN    0
@@ -62,6 +64,15 @@ extern "C" {
 #define FW_RIM_FIG_NOISE_DB_MIN    37
 #define FW_RIM_FIG_NOISE_DB_MAX    38
 #define FW_RIM_FIG_LOSS_ALONE      39
+#define FW_RIM_FIG_ALONE_MEAN      40
+#define FW_RIM_FIG_RUN_BURSTS      41
+#define FW_RIM_FIG_RUN_LENGTH      42
+#define FW_RIM_FIG_RUN_MASKED      43
+#define FW_RIM_FIG_RUN_ALL         44
+#define FW_RIM_FIG_RUN_HOLED       45
+#define FW_RIM_FIG_PAIRS           46
+#define FW_RIM_FIG_PAIRS_JOINED    47
+#define FW_RIM_FIG_PAIR_MASKED     48
 
 void   fw_rim_scene_init(int num_rx, int seed, int taper);
 void   fw_rim_scene_trace(int on);
@@ -69,6 +80,7 @@ void   fw_rim_scene_relative(int on);
 void   fw_rim_scene_segment(int tones_min, int tones_max);
 int    fw_rim_scene_chirp(int length, int bursts_min, int bursts_max, int db_min, int db_max,
                           int cover_permille);
+int    fw_rim_scene_pair(int length, int first_length, int second_length, int spacing, int db);
 int    fw_rim_scene_sample(int id, int n, int c);
 void   fw_rim_scene_output(int id, int n, int mask, int y0, int y1, int y2, int y3);
 int    fw_rim_scene_score(int id, int flags);
