@@ -29,6 +29,13 @@ module tb_rim_scene #(
     input int db_max,
     input int cover_permille
   );
+  import "DPI-C" function int fw_rim_scene_pair(
+    input int length,
+    input int first_length,
+    input int second_length,
+    input int spacing,
+    input int db
+  );
   import "DPI-C" function int fw_rim_scene_sample(
     input int id,
     input int n,
@@ -118,22 +125,33 @@ module tb_rim_scene #(
   localparam int unsigned REG_CHIRP_COUNT = 'h040;
   localparam int unsigned REG_TAG_COUNT   = 'h054;
 
-  // Reset values of the settings
-  localparam int unsigned MODE_SUPPRESS   = 2;
-  localparam int unsigned DETECT_RESET    = 'h221;
+  // Reset values of the settings, per build
+  localparam bit          SMALL            = NUM_RX == 2;
+  localparam int unsigned MODE_RESET       = 0;
+  localparam int unsigned MODE_SUPPRESS    = 2;
+  localparam int unsigned CH_EN_RESET      = (1 << NUM_RX) - 1;
+  localparam int unsigned DETECT_RESET     = SMALL ? 'h211 : 'h221;
   localparam int unsigned LEVEL_CTRL_RESET = 'h108;
   localparam int unsigned LEVEL_INIT_RESET = 'h3FFFF;
-  localparam int unsigned THR_MULT_RESET  = 31;
-  localparam int unsigned THR_FLOOR_RESET = 8;
-  localparam int unsigned CLIP_RESET      = 0;
-  localparam int unsigned MASK_RESET      = 'h80C0C;
-  localparam int unsigned HEAVY_RESET     = 64;
+  localparam int unsigned THR_MULT_RESET   = SMALL ? 44 : 30;
+  localparam int unsigned THR_FLOOR_RESET  = 8;
+  localparam int unsigned CLIP_RESET       = 0;
+  localparam int unsigned MASK_RESET       = SMALL ? 'h2808_0707 : 'h1408_0303;
+  localparam int unsigned HEAVY_RESET      = 64;
+
+  // MASK fields
+  localparam int unsigned MASK_PRE         = 'h0000_003F;
+  localparam int unsigned MASK_POST        = 'h0000_FF00;
+  localparam int unsigned MASK_TAPER       = 'h003F_0000;
+  localparam int unsigned MASK_GAP         = 'h3F00_0000;
 
   // Scoring flags and figures (fw_rim_scene.h)
   localparam int SCORE_DETECT      = 'h01;
   localparam int SCORE_FALSE       = 'h02;
   localparam int SCORE_SUPPRESS    = 'h04;
   localparam int SCORE_OUTPUT      = 'h08;
+  localparam int SCORE_BURSTS      = 'h10;
+  localparam int SCORE_PAIR        = 'h20;
 
   localparam int FIG_BURSTS_PLAIN  = 0;
   localparam int FIG_BURSTS_TONES  = 1;
@@ -174,6 +192,15 @@ module tb_rim_scene #(
   localparam int FIG_NOISE_DB_MIN  = 37;
   localparam int FIG_NOISE_DB_MAX  = 38;
   localparam int FIG_LOSS_ALONE    = 39;
+  localparam int FIG_ALONE_MEAN    = 40;
+  localparam int FIG_RUN_BURSTS    = 41;
+  localparam int FIG_RUN_LENGTH    = 42;
+  localparam int FIG_RUN_MASKED    = 43;
+  localparam int FIG_RUN_ALL       = 44;
+  localparam int FIG_RUN_HOLED     = 45;
+  localparam int FIG_PAIRS         = 46;
+  localparam int FIG_PAIRS_JOINED  = 47;
+  localparam int FIG_PAIR_MASKED   = 48;
 
   // Targets of the figures of merit
   localparam real DETECT_MIN       = 0.99;
@@ -187,6 +214,11 @@ module tb_rim_scene #(
   localparam int  STEP_CHIRPS      = 8;
   localparam int  STEP_SETTLE      = 2;
   localparam real STEP_LOCK_MIN    = 0.5;
+  localparam int  PAIR_CHIRPS      = 20;
+  localparam int  PAIR_FIRST       = 25;
+  localparam int  PAIR_SECOND      = 26;
+  localparam int  PAIR_DB          = 40;
+  localparam int  PAIR_UNDER       = 8;
   // verilog_format: on
 
   // ==========================================================================
@@ -294,6 +326,7 @@ module tb_rim_scene #(
   string       first_error;
   bit          use_model;
   bit          rst_prev;
+  bit          reset_checked;
 
   // settings in use
   int unsigned thr_mult;
@@ -551,6 +584,23 @@ module tb_rim_scene #(
     if (data != value) fail($sformatf("%s 0x%0x, expected 0x%0x", name, data, value));
   endtask
 
+  // The figures hold for the block's own reset values, so the bench's
+  // defaults are checked against them once a test
+  task automatic check_reset_values();
+    if (reset_checked) return;
+    reset_checked = 1'b1;
+    expect_reg(REG_MODE, MODE_RESET, "MODE at reset");
+    expect_reg(REG_CH_EN, CH_EN_RESET, "CH_EN at reset");
+    expect_reg(REG_DETECT, DETECT_RESET, "DETECT at reset");
+    expect_reg(REG_LEVEL_CTRL, LEVEL_CTRL_RESET, "LEVEL_CTRL at reset");
+    expect_reg(REG_LEVEL_INIT, LEVEL_INIT_RESET, "LEVEL_INIT at reset");
+    expect_reg(REG_THR_MULT, THR_MULT_RESET, "THR_MULT at reset");
+    expect_reg(REG_THR_FLOOR, THR_FLOOR_RESET, "THR_FLOOR at reset");
+    expect_reg(REG_CLIP_LEVEL, CLIP_RESET, "CLIP_LEVEL at reset");
+    expect_reg(REG_MASK, MASK_RESET, "MASK at reset");
+    expect_reg(REG_HEAVY_LIMIT, HEAVY_RESET, "HEAVY_LIMIT at reset");
+  endtask
+
   // Every settings register is written, the defaults with MODE = SUPPRESS,
   // and read back before APPLY commits them
   task automatic program_settings();
@@ -590,6 +640,7 @@ module tb_rim_scene #(
   task automatic start_segment(input int tones_min, input int tones_max);
     do_reset(4);
     fw_rim_scene_segment(tones_min, tones_max);
+    check_reset_values();
     program_settings();
   endtask
 
@@ -656,6 +707,15 @@ module tb_rim_scene #(
   // ==========================================================================
   // Tests
   // ==========================================================================
+
+  // Masked runs of the bursts of chirps covered at most 5%, and the bursts
+  // of every chirp whose mask keeps a hole
+  function automatic string burst_runs();
+    return $sformatf("masked_per_burst=%0.1f length_per_burst=%0.1f bursts=%0.0f holed=%0.0f of %0.0f",
+                     share(figure(FIG_RUN_MASKED), figure(FIG_RUN_BURSTS)),
+                     share(figure(FIG_RUN_LENGTH), figure(FIG_RUN_BURSTS)), figure(FIG_RUN_BURSTS),
+                     figure(FIG_RUN_HOLED), figure(FIG_RUN_ALL));
+  endfunction
 
   // Segments with and without tones take turns until each kind has its
   // bursts
@@ -731,7 +791,7 @@ module tb_rim_scene #(
       warm_up(length);
       for (int k = 0; k < chirps_per_segment; k++) begin
         id = fw_rim_scene_chirp(length, 1, 3, 30, 40, k % 2 == 0 ? 50 : 100);
-        send_chirp(id, length, SCORE_SUPPRESS | SCORE_DETECT | SCORE_OUTPUT, 1'b0);
+        send_chirp(id, length, SCORE_SUPPRESS | SCORE_DETECT | SCORE_BURSTS | SCORE_OUTPUT, 1'b0);
       end
       wait_drained();
     end
@@ -758,9 +818,89 @@ module tb_rim_scene #(
              figure(FIG_MEAN_WORST), figure(FIG_MEAN_CONTROL));
     $display("METRIC %s floor_spread reference_db=%0.2f unmasked_db=%0.2f", test_name,
              figure(FIG_SPREAD_REF), figure(FIG_SPREAD_PLAIN));
-    $display("METRIC %s tone_loss_alone worst_db=%0.3f", test_name, figure(FIG_LOSS_ALONE));
+    $display("METRIC %s tone_loss_alone worst_db=%0.3f mean_db=%0.3f tones=%0.0f", test_name,
+             figure(FIG_LOSS_ALONE), figure(FIG_ALONE_MEAN), figure(FIG_LOSS_TONES));
+    $display("METRIC %s bursts %s", test_name, burst_runs());
     $display("METRIC %s detection share=%0.5f bursts=%0.0f", test_name,
              share(figure(FIG_CAUGHT_TONES), figure(FIG_STRONG_TONES)), figure(FIG_BURSTS_TONES));
+  endtask
+
+  // The suppression scene twice from the same seed, with the default GAP and
+  // with GAP 0. Without the bridge the zero crossing of a burst must leave a
+  // hole in its mask, and with it no burst may keep one.
+  task automatic test_bridge(input int length, input int chirps_per_segment, input int segments);
+    int          id;
+    int unsigned gap;
+    real         holed[2];
+    real         bursts[2];
+    gap = (mask_cfg & MASK_GAP) >> 24;
+    for (int pass = 0; pass < 2; pass++) begin
+      if (pass == 1) begin
+        mask_cfg &= ~MASK_GAP;
+        fw_rim_scene_init(NUM_RX, int'(seed), int'((mask_cfg & MASK_TAPER) >> 16));
+      end
+      fw_rim_scene_relative(1);
+      for (int g = 0; g < segments; g++) begin
+        start_segment(1, 8);
+        warm_up(length);
+        for (int k = 0; k < chirps_per_segment; k++) begin
+          id = fw_rim_scene_chirp(length, 1, 3, 30, 40, k % 2 == 0 ? 50 : 100);
+          send_chirp(id, length, SCORE_SUPPRESS | SCORE_BURSTS | SCORE_OUTPUT, 1'b0);
+        end
+        wait_drained();
+      end
+      holed[pass]  = figure(FIG_RUN_HOLED);
+      bursts[pass] = figure(FIG_RUN_ALL);
+      $display("METRIC %s gap=%0d %s", test_name, pass == 0 ? gap : 0, burst_runs());
+      $display("METRIC %s gap=%0d tone_loss worst_db=%0.3f mean_db=%0.3f alone_worst_db=%0.3f alone_mean_db=%0.3f tones=%0.0f",
+               test_name, pass == 0 ? gap : 0, figure(FIG_LOSS_WORST), figure(FIG_LOSS_MEAN),
+               figure(FIG_LOSS_ALONE), figure(FIG_ALONE_MEAN), figure(FIG_LOSS_TONES));
+      $display("METRIC %s gap=%0d floor worst_db=%0.3f tones_worst_db=%0.3f runs=%0.0f", test_name,
+               pass == 0 ? gap : 0, figure(FIG_FLOOR_WORST), figure(FIG_TONE_WORST),
+               figure(FIG_FLOOR_RUNS));
+    end
+    judge("bridge_closed", holed[0] == 0.0 && bursts[0] > 0.0,
+          $sformatf("gap=%0d holed=%0.0f bursts=%0.0f", gap, holed[0], bursts[0]));
+    judge("bridge_needed", holed[1] > 0.0,
+          $sformatf("gap=0 holed=%0.0f bursts=%0.0f", holed[1], bursts[1]));
+  endtask
+
+  // Pairs of bursts near the chirp centre, first PAIR_UNDER clean vectors
+  // closer than GAP and then exactly GAP apart. The detections at the burst
+  // edges lie one to seven vectors further apart than the bursts, so every
+  // pair of the first kind must be joined and none of the second.
+  task automatic test_gap_pair(input int length, input int chirps);
+    int          id;
+    int unsigned gap;
+    int          spacing;
+    real         joined[2];
+    real         pairs[2];
+    real         masked[2];
+    gap = (mask_cfg & MASK_GAP) >> 24;
+    if (gap <= PAIR_UNDER) begin
+      fail($sformatf("GAP %0d leaves no room for a pair closer than GAP", gap));
+      return;
+    end
+    fw_rim_scene_relative(1);
+    start_segment(1, 8);
+    warm_up(length);
+    for (int kind = 0; kind < 2; kind++) begin
+      spacing = kind == 0 ? gap - PAIR_UNDER : gap;
+      for (int k = 0; k < chirps; k++) begin
+        id = fw_rim_scene_pair(length, PAIR_FIRST, PAIR_SECOND, spacing, PAIR_DB);
+        send_chirp(id, length, SCORE_PAIR | SCORE_OUTPUT, 1'b0);
+      end
+      wait_drained();
+      joined[kind] = figure(FIG_PAIRS_JOINED) - (kind == 0 ? 0.0 : joined[0]);
+      pairs[kind]  = figure(FIG_PAIRS) - (kind == 0 ? 0.0 : pairs[0]);
+      masked[kind] = figure(FIG_PAIR_MASKED) - (kind == 0 ? 0.0 : masked[0]);
+      $display("METRIC %s pair spacing=%0d gap=%0d joined=%0.0f of %0.0f masked_per_chirp=%0.1f",
+               test_name, spacing, gap, joined[kind], pairs[kind], share(masked[kind], pairs[kind]));
+    end
+    judge("pair_joined", joined[0] == chirps && pairs[0] == chirps,
+          $sformatf("spacing=%0d joined=%0.0f of %0.0f", gap - PAIR_UNDER, joined[0], pairs[0]));
+    judge("pair_apart", joined[1] == 0.0 && pairs[1] == chirps,
+          $sformatf("spacing=%0d joined=%0.0f of %0.0f", gap, joined[1], pairs[1]));
   endtask
 
   // Back-to-back chirps of mixed length and content in one scene, every
@@ -834,6 +974,8 @@ module tb_rim_scene #(
       "rim_suppress":   test_suppress(1024, 50, 8);
       "rim_throughput": test_throughput(THROUGHPUT_CHIRPS);
       "rim_level_step": test_level_step(1024);
+      "rim_bridge":     test_bridge(1024, 50, 4);
+      "rim_gap_pair":   test_gap_pair(1024, PAIR_CHIRPS);
       default:          fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -851,12 +993,15 @@ module tb_rim_scene #(
     level_ctrl = LEVEL_CTRL_RESET;
     mask_cfg   = MASK_RESET;
     if ($value$plusargs("THR_MULT=%d", value)) thr_mult = value;
+    if ($value$plusargs("DETECT=%h", value)) detect = value;
+    if ($value$plusargs("LEVEL_CTRL=%h", value)) level_ctrl = value;
+    if ($value$plusargs("MASK=%h", value)) mask_cfg = value;
     if ($value$plusargs("VOTES=%d", value)) detect = (detect & ~32'h70) | ((value & 7) << 4);
     if ($value$plusargs("LEVEL_SHIFT=%d", value)) level_ctrl = (level_ctrl & ~32'hF) | (value & 15);
-    if ($value$plusargs("PRE=%d", value)) mask_cfg = (mask_cfg & ~32'h3F) | (value & 63);
-    if ($value$plusargs("POST=%d", value)) mask_cfg = (mask_cfg & ~32'hFF00) | ((value & 255) << 8);
-    if ($value$plusargs("TAPER=%d", value))
-      mask_cfg = (mask_cfg & ~32'h3F_0000) | ((value & 63) << 16);
+    if ($value$plusargs("PRE=%d", value)) mask_cfg = (mask_cfg & ~MASK_PRE) | (value & 63);
+    if ($value$plusargs("POST=%d", value)) mask_cfg = (mask_cfg & ~MASK_POST) | ((value & 255) << 8);
+    if ($value$plusargs("TAPER=%d", value)) mask_cfg = (mask_cfg & ~MASK_TAPER) | ((value & 63) << 16);
+    if ($value$plusargs("GAP=%d", value)) mask_cfg = (mask_cfg & ~MASK_GAP) | ((value & 63) << 24);
     if (thr_mult != THR_MULT_RESET || detect != DETECT_RESET || level_ctrl != LEVEL_CTRL_RESET
         || mask_cfg != MASK_RESET)
       $display("METRIC %s settings thr_mult=%0d detect=0x%0x level_ctrl=0x%0x mask=0x%0x",
@@ -883,11 +1028,12 @@ module tb_rim_scene #(
     masked_out    = 0;
     segment_chirps = 0;
     apb_access    = 0;
+    reset_checked = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "rim_detect";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = 20_000_000;
     read_settings();
-    fw_rim_scene_init(NUM_RX, int'(seed), int'(mask_cfg[21:16]));
+    fw_rim_scene_init(NUM_RX, int'(seed), int'((mask_cfg & MASK_TAPER) >> 16));
     fw_rim_scene_trace($test$plusargs("TRACE") ? 1 : 0);
     fw_rim_model_init(NUM_RX);
     $display("TEST %s seed=%0d build NUM_RX=%0d", test_name, seed, NUM_RX);
