@@ -116,7 +116,10 @@ module tb_rim_int #(
   localparam int unsigned RIM_CHIRP_COUNT = 'h040;
   localparam int unsigned RIM_TAG_COUNT   = 'h054;
   localparam int unsigned MODE_SUPPRESS   = 2;
-  localparam int unsigned MASK_RESET      = 'h80C0C;
+  localparam bit          SMALL           = NUM_RX == 2;
+  localparam int unsigned DETECT_RESET    = SMALL ? 'h211 : 'h221;
+  localparam int unsigned THR_MULT_RESET  = SMALL ? 44 : 30;
+  localparam int unsigned MASK_RESET      = SMALL ? 'h2808_0707 : 'h1408_0303;
   // verilog_format: on
 
   // ==========================================================================
@@ -616,10 +619,10 @@ module tb_rim_int #(
   task automatic program_block();
     rim_wr(RIM_MODE, MODE_SUPPRESS);
     rim_wr(RIM_CH_EN, (1 << NUM_RX) - 1);
-    rim_wr(RIM_DETECT, 'h221);
+    rim_wr(RIM_DETECT, DETECT_RESET);
     rim_wr(RIM_LEVEL_CTRL, 'h108);
     rim_wr(RIM_LEVEL_INIT, 'h3FFFF);
-    rim_wr(RIM_THR_MULT, 31);
+    rim_wr(RIM_THR_MULT, THR_MULT_RESET);
     rim_wr(RIM_THR_FLOOR, 8);
     rim_wr(RIM_CLIP_LEVEL, 0);
     rim_wr(RIM_MASK, MASK_RESET);
