@@ -156,8 +156,8 @@ module tb_chain
       idle_seen <= deep_idle;
     end
 
-    // Reset is released at a falling edge, away from the sampling edge, at
-    // start and after each request of the test
+    // Reset is released at start and after each request of the test, and
+    // raised on each request, at a falling edge, away from the sampling edge
     initial begin
       rst_n[device] = 1'b0;
       wait (u_link.running);
@@ -166,7 +166,7 @@ module tb_chain
         @(negedge clk[device]);
         rst_n[device] = 1'b1;
         wait (reset_request);
-        @(posedge clk[device]);
+        @(negedge clk[device]);
         rst_n[device] = 1'b0;
       end
     end
@@ -260,6 +260,24 @@ module tb_chain
   // Register access
   // ==========================================================================
 
+  // Next falling edge of a device's clock. The event control names the whole
+  // clock vector and no automatic variable: Verilator keeps an automatic
+  // variable that an event control reads in one static copy per call site,
+  // shared by every process that runs that call at the same time, so
+  // @(posedge clk[device]) in the access task woke each device's access on
+  // the clock of the device whose access had started last.
+  task automatic wait_clock_fall(int device);
+    logic level;
+    do begin
+      level = clk[device];
+      @(clk);
+    end while (!(level === 1'b1 && clk[device] === 1'b0));
+  endtask
+
+  // The request is posted and the result taken while the device's clock is
+  // low, half a cycle from the edge at which its APB master reads the queue
+  // and writes the result, so neither side depends on the order of the
+  // processes at that edge
   task automatic apb_access(int device, bit write, logic [APB_ADDR_W-1:0] addr,
                             logic [APB_DATA_W-1:0] data, output logic [APB_DATA_W-1:0] rdata);
     apb_request_t request;
@@ -267,10 +285,11 @@ module tb_chain
     request.write = write;
     request.addr  = addr;
     request.data  = data;
+    if (clk[device] !== 1'b0) wait_clock_fall(device);
     apb_queue[device].push_back(request);
     apb_posted[device]++;
     ticket = apb_posted[device];
-    while (apb_finished[device] < ticket) @(posedge clk[device]);
+    do wait_clock_fall(device); while (apb_finished[device] < ticket);
     rdata = apb_rdata[device];
     if (apb_error[device]) begin
       note_error($sformatf(
@@ -616,14 +635,12 @@ module tb_chain
   // ==========================================================================
 
   // Edge index of the first cycle of a device in which up_echo_en is low
-  // again after being high
+  // again after being high. The output is read in the middle of each cycle,
+  // and the cycle's edge is half a cycle before.
   task automatic wait_echo_fall(int device, output longint low_edge);
-    do @(posedge clk[device]); while (!up_echo_en[device]);
-    do begin
-      @(posedge clk[device]);
-      #1;
-    end while (up_echo_en[device]);
-    low_edge = u_link.edge_at(device, $realtime);
+    do wait_clock_fall(device); while (!up_echo_en[device]);
+    do wait_clock_fall(device); while (up_echo_en[device]);
+    low_edge = u_link.edge_at(device, $realtime - CYCLE_PS / 2.0);
   endtask
 
   task automatic wait_until_ps(real at_ps);
