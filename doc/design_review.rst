@@ -83,6 +83,13 @@ regression lists (bench, test).
    C-4   Chain alignment was measured with +50 ps asymmetry    Medium   Chains with -50 ps on every hop and with       chain chain8_asym_neg,
          on every hop only, while the systematic error adds             random signs and magnitudes added, 10 seeds    chain8_asym_rand; make sweep
          up down the chain for either sign                              each, and a 100-seed sweep outside CI
+   C-5   chain_reset_mid reads ID 0 on one or two devices      Medium   Bench only; the RTL serves the read in both    chain chain_reset_mid, every
+         after the mid-round reset, in the Verilator build              simulators. The access task waits on the whole chain run in the regression
+         only. Verilator keeps the device index that the                clock vector and tests its device's bit after  and in make coverage
+         bench's access task reads in @(posedge clk[device])            waking, and requests are posted, results taken
+         in one copy, shared by the four devices' concurrent            and reset raised at a falling edge, away from
+         configurations, which then wake on another device's            the sampling edge
+         clock and take a stale result
    ===== ===================================================== ======== ============================================== ===============================
 
 2 Calibration Engine

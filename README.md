@@ -316,4 +316,3 @@ hour.
 | The interference block's tone loss where bursts cover at most 5% of a chirp is 3.8 dB (large) and 2.9 dB (small) at worst, against 1.5 dB | Three attempts: bursts against the noise rms, bursts against the clean high-passed rms as the specification now states, and the present default settings (THR_MULT 31, PRE and POST 12), which met the floor and tone figures. The loss comes from the zeroed 40 dB leakage line spreading into weak low tones; a tone alone through the same mask and taper loses at most 2.5 dB. |
 | The interference block's false masking in the large build measures 0.083%, against 0.1% | Met, with a thin margin. The level estimate's error raises the two-vote rate by about half over the Gaussian figure of the specification's section 11. |
 | The register-file macro's pins are taken as ren_in and wen_in active high and wmask_in bits of one writing | The platform's Liberty file does not state the polarity and it ships no simulation model, so the model in `dv/models` follows that reading. |
-| The chain test chain_reset_mid fails in the Verilator coverage build, from a zero start and from a random one, and is a known issue there | After the mid-round reset the first ID read returns 0 on one or two devices in Verilator only. The same runs pass in the simulator. The cause has not been traced. |
