@@ -182,7 +182,7 @@ COV_CFLAGS_chain := -O1
 COV_GROUPS_top   := dv/tb/fw_tb_tests.svh dv/tb/fw_tb_tests_pwr.svh \
                     dv/tb/fw_tb_tests_time.svh dv/tb/fw_tb_tests_cover.svh
 COV_GROUPS_rim   := dv/rim/fw_rim_tb_tests.svh dv/rim/fw_rim_tb_tests_stream.svh \
-                    dv/rim/fw_rim_tb_tests_apply.svh
+                    dv/rim/fw_rim_tb_tests_apply.svh dv/rim/fw_rim_tb_tests_gap.svh
 COV_DEFINE       = +define+FW_TB_GROUP_{group}
 
 # Each block is measured over its own RTL, with its own benches, cover

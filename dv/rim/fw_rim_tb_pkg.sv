@@ -91,6 +91,9 @@ package fw_rim_tb_pkg;
   localparam int INFO_APPLY_DUE = 24;
   localparam int INFO_APPLY_IGNORED = 25;
   localparam int INFO_STARVES = 26;
+  localparam int INFO_BRIDGED = 27;
+  localparam int INFO_HELD_OFF = 28;
+  localparam int INFO_GAP = 29;
 
   // ==========================================================================
   // Register map (fw_rim_regs.h)
@@ -169,6 +172,7 @@ package fw_rim_tb_pkg;
     int unsigned pre;
     int unsigned post;
     int unsigned taper;
+    int unsigned gap;
     int unsigned heavy;
   } settings_s;
 

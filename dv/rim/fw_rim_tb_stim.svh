@@ -197,6 +197,7 @@ function automatic settings_s default_settings(input int unsigned mode = MODE_SU
   s.pre       = 3;
   s.post      = 3;
   s.taper     = 8;
+  s.gap       = 0;
   s.heavy     = 64;
   return s;
 endfunction
@@ -215,6 +216,20 @@ function automatic int unsigned pick(input int unsigned low, input int unsigned 
                                      input int edge_percent);
   if (rnd_chance(edge_percent)) return rnd_chance(50) ? low : high;
   return rnd_range(low, high);
+endfunction
+
+// GAP at 0, at either side of PRE + POST + 1 where the bridge starts to
+// change the mask, at one of its limits or anywhere
+function automatic int unsigned random_gap(input settings_s s, input int edge_percent);
+  int unsigned span;
+  span = s.pre + s.post + 1;
+  case (rnd() % 6)
+    0:       return 0;
+    1:       return span > 63 ? 63 : span;
+    2:       return span + 1 > 63 ? 63 : span + 1;
+    3:       return pick(0, 63, edge_percent);
+    default: return rnd_range(0, 63);
+  endcase
 endfunction
 
 // Every field drawn, at one of its limits with the given share
@@ -241,6 +256,7 @@ function automatic settings_s random_settings(input int unsigned mode, input int
   s.post      = pick(0, 255, edge_percent);
   if (rnd_chance(60)) s.post = s.post > 40 ? rnd_range(0, 40) : s.post;
   s.taper     = random_taper();
+  s.gap       = random_gap(s, edge_percent);
   s.heavy     = rnd_chance(30) ? rnd_range(0, 20) : rnd_range(0, 400);
   return s;
 endfunction
@@ -259,7 +275,7 @@ task automatic write_settings(input settings_s s);
   wr(REG_THR_MULT, s.mult | noise_bits(32'hFF));
   wr(REG_THR_FLOOR, s.thr_floor | noise_bits(32'h3FFFF));
   wr(REG_CLIP_LEVEL, (s.clip & 32'hFFFF) | noise_bits(32'hFFFF));
-  wr(REG_MASK, s.pre | (s.post << 8) | (s.taper << 16) | noise_bits(32'h3FFF3F));
+  wr(REG_MASK, s.pre | (s.post << 8) | (s.taper << 16) | (s.gap << 24) | noise_bits(32'h3F3F_FF3F));
   wr(REG_HEAVY_LIMIT, s.heavy | noise_bits(32'hFFFF));
 endtask
 
@@ -287,9 +303,9 @@ task automatic apply_settings(input settings_s s);
 endtask
 
 function automatic string describe(input settings_s s);
-  return $sformatf("mode %0d en 0x%0x joint %0d votes %0d order %0d shift %0d carry %0d init %0d mult %0d floor %0d clip %0d pre %0d post %0d taper %0d heavy %0d",
+  return $sformatf("mode %0d en 0x%0x joint %0d votes %0d order %0d shift %0d carry %0d init %0d mult %0d floor %0d clip %0d pre %0d post %0d taper %0d gap %0d heavy %0d",
                    s.mode, s.ch_en, s.joint, s.votes, s.order, s.shift, s.carry, s.init, s.mult,
-                   s.thr_floor, s.clip, s.pre, s.post, s.taper, s.heavy);
+                   s.thr_floor, s.clip, s.pre, s.post, s.taper, s.gap, s.heavy);
 endfunction
 
 task automatic settle_settings(input settings_s s);

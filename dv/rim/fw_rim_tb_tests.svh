@@ -64,6 +64,12 @@ task automatic test_regs();
     check_reg(REG_MASK);
   end
 
+  // every GAP, with a valid TAPER
+  for (int unsigned v = 0; v < 64; v++) begin
+    wr(REG_MASK, (v << 24) | (random_taper() << 16) | (rnd() & 32'hC0C0_FFFF));
+    check_reg(REG_MASK);
+  end
+
   // read-only, write-only and clear-on-write registers
   wr(REG_ID, rnd());
   wr(REG_BUILD, rnd());
@@ -115,6 +121,20 @@ task automatic test_regs();
   check_reg(REG_STATUS);
   wr_err(REG_MODE, MODE_DETECT, err);
   check_reg(REG_MODE);
+  add_chirp(60, 1, BURST_MID);
+  wait_drained();
+
+  // a GAP committed by APPLY, and a MASK write refused while it is pending
+  wait_not_pending();
+  wr(REG_MASK, 32'h2A08_0303);
+  wr(REG_APPLY, 1);
+  wr_err(REG_MASK, 32'h1508_0303, err);
+  if (!err) fail("MASK write accepted while PENDING");
+  check_reg(REG_MASK);
+  wait_not_pending();
+  if (info(INFO_GAP) != 42) fail($sformatf("GAP %0d in effect after APPLY, expected 42",
+                                          info(INFO_GAP)));
+  check_reg(REG_MASK);
   add_chirp(60, 1, BURST_MID);
   wait_drained();
   check_regs();

@@ -62,7 +62,7 @@ task automatic test_apply_spacing();
     wait_not_pending();
     s = random_settings(MODE_SUPPRESS, 20);
     wr(REG_MODE, s.mode);
-    wr(REG_MASK, s.pre | (s.post << 8) | (s.taper << 16));
+    wr(REG_MASK, s.pre | (s.post << 8) | (s.taper << 16) | (s.gap << 24));
     wr(REG_APPLY, 1);
     wait_drained();
     landed[k] = change_chirp - base;

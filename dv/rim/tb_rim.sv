@@ -183,9 +183,10 @@ module tb_rim
     end
     $display("METRIC rim_stream in=%0d out=%0d chirps=%0d max_latency=%0d max_drain=%0d",
              in_count, out_count, info(INFO_CHIRPS), max_latency, max_drain);
-    $display("METRIC rim_events masked=%0d bursts=%0d detections=%0d tapered=%0d clips=%0d heavy=%0d saturated=%0d starved=%0d",
+    $display("METRIC rim_events masked=%0d bursts=%0d detections=%0d tapered=%0d clips=%0d heavy=%0d saturated=%0d starved=%0d bridged=%0d held_off=%0d",
              info(INFO_MASKED), info(INFO_BURSTS), info(INFO_DETECTIONS), info(INFO_TAPERED),
-             info(INFO_CLIPS), info(INFO_HEAVY), info(INFO_SATURATED), info(INFO_STARVES));
+             info(INFO_CLIPS), info(INFO_HEAVY), info(INFO_SATURATED), info(INFO_STARVES),
+             info(INFO_BRIDGED), info(INFO_HELD_OFF));
     $display("METRIC rim_control changes=%0d refused=%0d pending_refusals=%0d applies_ignored=%0d tag_errors=%0d strays=%0d level_loads=%0d",
              info(INFO_CHANGES), info(INFO_REFUSED), refusals_pending, info(INFO_APPLY_IGNORED),
              info(INFO_TAG_ERRORS), info(INFO_STRAYS), info(INFO_LEVEL_LOADS));
@@ -651,9 +652,12 @@ module tb_rim
 `ifndef FW_TB_GROUP_CTRL
 `ifndef FW_TB_GROUP_STREAM
 `ifndef FW_TB_GROUP_APPLY
+`ifndef FW_TB_GROUP_GAP
   `define FW_TB_GROUP_CTRL
   `define FW_TB_GROUP_STREAM
   `define FW_TB_GROUP_APPLY
+  `define FW_TB_GROUP_GAP
+`endif
 `endif
 `endif
 `endif
@@ -661,6 +665,7 @@ module tb_rim
   `include "fw_rim_tb_tests.svh"
   `include "fw_rim_tb_tests_stream.svh"
   `include "fw_rim_tb_tests_apply.svh"
+  `include "fw_rim_tb_tests_gap.svh"
 
   task automatic run_test(input string name);
     bit found;
@@ -673,6 +678,9 @@ module tb_rim
 `endif
 `ifdef FW_TB_GROUP_APPLY
     if (!found) run_test_apply(name, found);
+`endif
+`ifdef FW_TB_GROUP_GAP
+    if (!found) run_test_gap(name, found);
 `endif
     if (!found) begin
       fail($sformatf("unknown test %s in this build", name));
