@@ -65,8 +65,17 @@ module fw_rim_cover #(
     logic              joint;
     logic [2:0]        votes;
     logic [5:0]        pre;
+    logic [7:0]        post;
     logic [5:0]        taper;
+    logic [5:0]        gap;
   } cover_cfg_t;
+
+  // Reset values of the fields above, one set per build
+  localparam cover_cfg_t RESET_CFG = NUM_RX == 2
+      ? '{mode: MODE_BYPASS, en: '1, joint: 1'b1, votes: 3'd2, pre: 6'd12, post: 8'd12,
+          taper: 6'd8, gap: 6'd0}
+      : '{mode: MODE_BYPASS, en: '1, joint: 1'b1, votes: 3'd2, pre: 6'd12, post: 8'd12,
+          taper: 6'd8, gap: 6'd0};
 
   // ==========================================================================
   // Transfers
@@ -110,9 +119,9 @@ module fw_rim_cover #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      shadow_r    <= '{mode: MODE_BYPASS, en: '1, joint: 1'b1, votes: 3'd2, pre: 6'd3, taper: 6'd8};
-      committed_r <= '{mode: MODE_BYPASS, en: '1, joint: 1'b1, votes: 3'd2, pre: 6'd3, taper: 6'd8};
-      active_r    <= '{mode: MODE_BYPASS, en: '1, joint: 1'b1, votes: 3'd2, pre: 6'd3, taper: 6'd8};
+      shadow_r    <= RESET_CFG;
+      committed_r <= RESET_CFG;
+      active_r    <= RESET_CFG;
       due_r       <= 1'b0;
       changed_r   <= 1'b0;
       accepted_r  <= '0;
@@ -129,7 +138,9 @@ module fw_rim_cover #(
           end
           REG_MASK: begin
             shadow_r.pre   <= i_pwdata[5:0];
+            shadow_r.post  <= i_pwdata[15:8];
             shadow_r.taper <= i_pwdata[21:16];
+            shadow_r.gap   <= i_pwdata[29:24];
           end
           default: ;
         endcase
@@ -170,6 +181,8 @@ module fw_rim_cover #(
   logic                     last_prev_r;
   logic                     out_prev_r;
   logic                     rst_prev_r;
+  logic                     out_last_masked_r;
+  cover_cfg_t               open_cfg_r;
   logic [2:0]               tag_error_r;
   logic                     tag_error;
   logic [COUNT_W-1:0]       length_now;
@@ -201,6 +214,8 @@ module fw_rim_cover #(
       since_close_r <= '1;
       last_prev_r   <= 1'b0;
       out_prev_r    <= 1'b0;
+      out_last_masked_r <= 1'b0;
+      open_cfg_r    <= RESET_CFG;
       tag_error_r   <= '0;
     end else begin
       if (start) wr_idx_r <= wr_idx_r + 1'b1;
@@ -218,6 +233,8 @@ module fw_rim_cover #(
       else if (since_close_r != '1) since_close_r <= since_close_r + 1'b1;
       last_prev_r <= accepted && i_smp_last;
       out_prev_r  <= i_out_valid;
+      if (i_out_valid) out_last_masked_r <= i_out_last && (i_out_mask != '0);
+      if (start) open_cfg_r <= start_cfg;
       tag_error_r <= {tag_error_r[1:0], tag_error};
     end
   end
@@ -228,10 +245,26 @@ module fw_rim_cover #(
   // Cover points
   // ==========================================================================
 
-  logic edge_window;
-  logic count_clear;
-  logic tag_clear;
-  logic irq_clear;
+  logic       edge_window;
+  logic       count_clear;
+  logic       tag_clear;
+  logic       irq_clear;
+  cover_cfg_t close_cfg;
+  logic       start_gated;
+  logic       start_bridges;
+  logic       out_bridges;
+  logic       change_gap;
+
+  // A bridge changes the mask only when GAP exceeds PRE + POST + 1
+  function automatic logic bridges(input cover_cfg_t cfg);
+    return (cfg.mode != MODE_BYPASS) && (32'(cfg.gap) > 32'(cfg.pre) + 32'(cfg.post) + 1);
+  endfunction
+
+  assign close_cfg     = start ? start_cfg : open_cfg_r;
+  assign start_gated   = start && (start_cfg.mode != MODE_BYPASS) && (start_cfg.en != '0);
+  assign start_bridges = start && bridges(start_cfg);
+  assign out_bridges   = i_out_valid && bridges(out_cfg);
+  assign change_gap    = take && (committed_r.gap != active_r.gap);
 
   assign edge_window = (out_cfg.mode == MODE_SUPPRESS) && (out_cfg.pre == 6'd63)
                        && (out_cfg.taper == 6'd32);
@@ -315,6 +348,38 @@ module fw_rim_cover #(
       irq_clear && i_rpt_valid && (i_rpt_bursts != '0) && i_pwdata[0]);
   cp_irq_raised:           cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_irq);
+
+  // GAP bridge and level hold-off
+  cp_gap_zero:             cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_gated && (start_cfg.gap == '0));
+  cp_gap_max:              cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_gated && (start_cfg.gap == 6'd63));
+  cp_gap_within_window:    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_gated && (start_cfg.gap != '0) && !bridges(start_cfg));
+  cp_gap_bridging:         cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_bridges && (start_cfg.en != '0));
+  cp_gap_over_post:        cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_gated && (8'(start_cfg.gap) > start_cfg.post));
+  cp_gap_pre_post_max:     cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_gated && (start_cfg.pre == 6'd63) && (start_cfg.post == 8'd255)
+      && (start_cfg.gap == 6'd63));
+  cp_gap_joint_votes_one:  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_bridges && start_cfg.joint && (start_cfg.votes == 3'd1));
+  cp_gap_joint_votes_all:  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_bridges && start_cfg.joint && (32'(start_cfg.votes) == NUM_RX)
+      && (start_cfg.en == '1));
+  cp_gap_change:           cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      change_gap);
+  cp_gap_change_b2b:       cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      change_gap && last_prev_r);
+  cp_gap_short_chirp:      cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      accepted && i_smp_last && bridges(close_cfg) && (length_now < COUNT_W'(close_cfg.gap)));
+  cp_gap_masked:           cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_bridges && (out_cfg.mode == MODE_SUPPRESS) && (i_out_mask != '0));
+  cp_gap_masked_at_last:   cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_bridges && i_out_last && (i_out_mask != '0));
+  cp_gap_masks_meet:       cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_bridges && i_out_first && (i_out_mask != '0) && out_last_masked_r);
 
   // Reset
   cp_reset_in_traffic:     cover property (@(posedge i_clk)
