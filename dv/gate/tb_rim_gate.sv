@@ -27,7 +27,7 @@ module tb_rim_gate
   localparam logic [RIM_APB_DATA_W-1:0] BUILD_VALUE    = RIM_APB_DATA_W'(NUM_RX);
   localparam logic [RIM_APB_DATA_W-1:0] STATUS_SUPPRESS =
       RIM_APB_DATA_W'(RIM_MODE_SUPPRESS) << RIM_STATUS_MODE_LSB;
-  localparam logic [RIM_APB_DATA_W-1:0] LEVEL_VALUE    = RIM_APB_DATA_W'(RIM_RST_LEVEL_INIT);
+  localparam logic [RIM_APB_DATA_W-1:0] LEVEL_VALUE    = RIM_APB_DATA_W'(RIM_LEVEL_RESET);
 
   typedef struct packed {
     logic              first;
