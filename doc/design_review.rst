@@ -9,9 +9,11 @@ The architecture plan was reviewed before design work by working concrete
 cases through it: operations that meet on the same state, full queues,
 errors and resets in mid-operation, and a recomputation of its budgets. A
 second pass over the plan added cases R-10 to R-15. A review of the code before
-release 1.0 added cases C-1 to C-4, and the plan of the calibration engine was
+release 1.0 added cases C-1 to C-4, and a chain test that failed in the
+Verilator build alone added C-5. The plan of the calibration engine was
 reviewed in the same way (CR-1 to CR-5, section 2), as was the plan of the
-interference mitigation block (IR-1 to IR-5, section 3). Each finding is listed in
+interference mitigation block (IR-1 to IR-5, section 3) and its later change
+to a bridged mask (GR-1 to GR-5, section 4). Each finding is listed in
 the following table with the failing case, its severity, the fix now in the
 design and the test or run that covers it. Test names are those of the
 regression lists (bench, test).
@@ -163,4 +165,38 @@ the block's specification and the test or run that covers it.
          rule makes its vectors ready 12 cycles before the              count from the close, and an unclosed chirp is
          block can know the chirp ended, and an unclosed chirp          held until the next first or a reset
          makes a latency bound false
+   ===== ===================================================== ======== ============================================== ===============================
+
+4 Gap Bridging
+==============
+
+The interference block's mask gained the GAP bridge and the level's hold-off
+of max(POST, GAP) after its first release, because PRE and POST had to grow
+to 12 to cover the hole that an interfering sweep leaves where it crosses
+zero frequency. The change was reviewed in the same way, against the whole
+design. Its findings are listed in the following table.
+
+.. table:: Review findings of the gap bridge
+
+   ===== ===================================================== ======== ============================================== ===============================
+   ID    Failing case                                          Severity Fix                                            Covered by
+   ===== ===================================================== ======== ============================================== ===============================
+   GR-1  Two bursts of 25 and 26 vectors, 20 apart, near the   Medium   The default GAP is sized from the holes of the rim_scene rim_gap_pair
+         chirp centre, with GAP 25. The bridge joins them,              bursts that the tone-loss figure covers, and
+         and the mask grows by the clean stretch between them           a scene test places two bursts just under and
+                                                                        just over GAP apart
+   GR-2  One masked burst beside a 40 dB leakage line. Each    Medium   The target stands on the scene as defined.     rim_scene rim_suppress
+         mask edge spreads the line into nearby tones,                  Tone loss is also reported for the tones
+         whatever the mask length                                       alone through the same masks, which shows the
+                                                                        shares of mask width and of line spread
+   GR-3  PRE and POST cut to 2, with JOINT and a 15 dB burst.  High     PRE and POST are as wide as the detection      rim_scene rim_detect,
+         Strong samples on the envelope ramps before the first          figure needs, and the lower false masking of   rim_false_mask
+         and after the last joint detection go unmasked, and            the narrower windows pays for the threshold
+         detection falls below 99%
+   GR-4  POST 2, GAP 30. The samples in a burst's hole count   High     A vector is clean only when no detection lies  rim gap_clean, gap_random;
+         as clean, raise the level, lengthen the hole and can           within the last max(POST, GAP) vectors of its  the model's hold-off
+         push it past GAP                                               chirp. A bridged sample is masked for the
+                                                                        output, the mask bit and the report only
+   GR-5  GAP 63 with detections at 100 and 164. Whether 101    Medium   Sample n is bridged when detections at         rim gap_exact, gap_chirp_end,
+         to 163 are bridged was ambiguous                               j1 < n < j2 of its chirp have j2 - j1 <= GAP   gap_short_chirp, gap_values
    ===== ===================================================== ======== ============================================== ===============================
