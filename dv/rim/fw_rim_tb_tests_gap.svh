@@ -653,7 +653,9 @@ endtask
 // ============================================================================
 
 // Random settings with GAP, narrow windows more often than not, placed and
-// swept bursts, changes during traffic and resets
+// swept bursts, changes during traffic and resets. The draws of concurrent
+// processes may come in another order in another simulator, so the first
+// round, drawn before any of them, always opens with a chirp that bridges.
 task automatic test_gap_random();
   settings_s   s;
   int unsigned hits [$];
@@ -671,6 +673,11 @@ task automatic test_gap_random();
       s.thr_floor = rnd_chance(50) ? 32'h3FFFF : rnd_range(500, 5000);
       s.clip      = rnd_range(2000, 20000);
     end
+    if (r == 0) begin
+      s     = placed_settings(PLACE_CLIP, rnd_range(MODE_DETECT, MODE_SUPPRESS));
+      s.gap = rnd_range(2, 63);
+      s     = narrow_windows(s);
+    end
     settle_settings(s);
     case (rnd() % 3)
       0:       spacing = SPACE_DENSE;
@@ -678,7 +685,13 @@ task automatic test_gap_random();
       default: spacing = SPACE_SPARSE;
     endcase
     for (int k = 0; k < 6; k++) begin
-      if (rnd_chance(60)) begin
+      if (r == 0 && k == 0) begin
+        int distances[$];
+        distances = '{s.gap, s.gap, s.gap};
+        hits.delete();
+        plan_pairs(s, distances, hits);
+        void'(add_placed_chirp(PLACE_CLIP, s, hits, 1));
+      end else if (rnd_chance(60)) begin
         int distances[$];
         distances = '{s.gap, s.gap + 1, int'(rnd_range(1, 64)), int'(rnd_range(1, 64))};
         hits.delete();
