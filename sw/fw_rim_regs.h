@@ -110,21 +110,21 @@
 #define FW_RIM_LARGE_DETECT_RESET      0x221u
 #define FW_RIM_LARGE_LEVEL_CTRL_RESET  0x108u
 #define FW_RIM_LARGE_LEVEL_INIT_RESET  0x3FFFFu
-#define FW_RIM_LARGE_THR_MULT_RESET    31u
+#define FW_RIM_LARGE_THR_MULT_RESET    30u
 #define FW_RIM_LARGE_THR_FLOOR_RESET   8u
 #define FW_RIM_LARGE_CLIP_LEVEL_RESET  0u
-#define FW_RIM_LARGE_MASK_RESET        0x80C0Cu
+#define FW_RIM_LARGE_MASK_RESET        0x14080303u
 #define FW_RIM_LARGE_HEAVY_LIMIT_RESET 64u
 
 /* Reset values of the small build (2 channels) */
 #define FW_RIM_SMALL_MODE_RESET        0x0u
-#define FW_RIM_SMALL_DETECT_RESET      0x221u
+#define FW_RIM_SMALL_DETECT_RESET      0x211u
 #define FW_RIM_SMALL_LEVEL_CTRL_RESET  0x108u
 #define FW_RIM_SMALL_LEVEL_INIT_RESET  0x3FFFFu
-#define FW_RIM_SMALL_THR_MULT_RESET    31u
+#define FW_RIM_SMALL_THR_MULT_RESET    44u
 #define FW_RIM_SMALL_THR_FLOOR_RESET   8u
 #define FW_RIM_SMALL_CLIP_LEVEL_RESET  0u
-#define FW_RIM_SMALL_MASK_RESET        0x80C0Cu
+#define FW_RIM_SMALL_MASK_RESET        0x28080707u
 #define FW_RIM_SMALL_HEAVY_LIMIT_RESET 64u
 
 /* Reset value of a settings register in a build of n channels, where NAME

@@ -188,29 +188,29 @@ package fw_rim_pkg;
   localparam logic [RIM_SHIFT_W-1:0]    RIM_RST_LARGE_LEVEL_SHIFT = 4'd8;
   localparam logic                      RIM_RST_LARGE_LEVEL_CARRY = 1'b1;
   localparam logic [RIM_LEVEL_W-1:0]    RIM_RST_LARGE_LEVEL_INIT  = 18'h3FFFF;
-  localparam logic [RIM_MULT_W-1:0]     RIM_RST_LARGE_THR_MULT    = 8'd31;
+  localparam logic [RIM_MULT_W-1:0]     RIM_RST_LARGE_THR_MULT    = 8'd30;
   localparam logic [RIM_LEVEL_W-1:0]    RIM_RST_LARGE_THR_FLOOR   = 18'd8;
   localparam logic [RIM_CLIP_W-1:0]     RIM_RST_LARGE_CLIP_LEVEL  = 16'd0;
-  localparam logic [RIM_PRE_W-1:0]      RIM_RST_LARGE_PRE         = 6'd12;
-  localparam logic [RIM_POST_W-1:0]     RIM_RST_LARGE_POST        = 8'd12;
+  localparam logic [RIM_PRE_W-1:0]      RIM_RST_LARGE_PRE         = 6'd3;
+  localparam logic [RIM_POST_W-1:0]     RIM_RST_LARGE_POST        = 8'd3;
   localparam logic [RIM_TAPER_W-1:0]    RIM_RST_LARGE_TAPER       = 6'd8;
-  localparam logic [RIM_GAP_W-1:0]      RIM_RST_LARGE_GAP         = 6'd0;
+  localparam logic [RIM_GAP_W-1:0]      RIM_RST_LARGE_GAP         = 6'd20;
   localparam logic [RIM_RPT_W-1:0]      RIM_RST_LARGE_HEAVY_LIMIT = 16'd64;
 
   localparam rim_mode_e                 RIM_RST_SMALL_MODE        = RIM_MODE_BYPASS;
   localparam logic                      RIM_RST_SMALL_JOINT       = 1'b1;
-  localparam logic [RIM_VOTES_W-1:0]    RIM_RST_SMALL_VOTES       = 3'd2;
+  localparam logic [RIM_VOTES_W-1:0]    RIM_RST_SMALL_VOTES       = 3'd1;
   localparam logic                      RIM_RST_SMALL_DIFF2       = 1'b1;
   localparam logic [RIM_SHIFT_W-1:0]    RIM_RST_SMALL_LEVEL_SHIFT = 4'd8;
   localparam logic                      RIM_RST_SMALL_LEVEL_CARRY = 1'b1;
   localparam logic [RIM_LEVEL_W-1:0]    RIM_RST_SMALL_LEVEL_INIT  = 18'h3FFFF;
-  localparam logic [RIM_MULT_W-1:0]     RIM_RST_SMALL_THR_MULT    = 8'd31;
+  localparam logic [RIM_MULT_W-1:0]     RIM_RST_SMALL_THR_MULT    = 8'd44;
   localparam logic [RIM_LEVEL_W-1:0]    RIM_RST_SMALL_THR_FLOOR   = 18'd8;
   localparam logic [RIM_CLIP_W-1:0]     RIM_RST_SMALL_CLIP_LEVEL  = 16'd0;
-  localparam logic [RIM_PRE_W-1:0]      RIM_RST_SMALL_PRE         = 6'd12;
-  localparam logic [RIM_POST_W-1:0]     RIM_RST_SMALL_POST        = 8'd12;
+  localparam logic [RIM_PRE_W-1:0]      RIM_RST_SMALL_PRE         = 6'd7;
+  localparam logic [RIM_POST_W-1:0]     RIM_RST_SMALL_POST        = 8'd7;
   localparam logic [RIM_TAPER_W-1:0]    RIM_RST_SMALL_TAPER       = 6'd8;
-  localparam logic [RIM_GAP_W-1:0]      RIM_RST_SMALL_GAP         = 6'd0;
+  localparam logic [RIM_GAP_W-1:0]      RIM_RST_SMALL_GAP         = 6'd40;
   localparam logic [RIM_RPT_W-1:0]      RIM_RST_SMALL_HEAVY_LIMIT = 16'd64;
   // verilog_format: on
 

@@ -329,7 +329,7 @@ module tb_rim_regs #(
     wr(RIM_REG_THR_MULT, 7, 1'b1);
     wr(RIM_REG_MASK, 32'h3F203F3F, 1'b1);
     wr(RIM_REG_IRQ_EN, 7);
-    rd(RIM_REG_THR_MULT, 31);
+    rd(RIM_REG_THR_MULT, 32'(reset_settings.thr_mult));
     rd(RIM_REG_MASK, 32'h2A203F3F);
     if (shadow.gap != 42) begin
       $error("committed GAP %0d changed while pending", shadow.gap);
