@@ -171,9 +171,13 @@ COV_BUILD        = verilator --binary --timing --timescale 1ps/1fs --assert \
                      -j {jobs} -CFLAGS '{cflags}' {sources} -f $(COV_COVER)
 COV_PARAM        = -G{name}={value}
 
+# Benches whose runs are short are compiled without optimization. The
+# interference bench's stream group is one 26 MB function that takes the C++
+# compiler about six times as long at -O1, for runs of a few seconds.
 COV_CFLAGS_top   := -O1
-COV_CFLAGS_csync := -O1
+COV_CFLAGS_csync := -O0
 COV_CFLAGS_chain := -O1
+COV_CFLAGS_rim   := -O0
 
 # The top-level tests of the sequencer and of the interference block are
 # built one group at a time, because all of them in one model give a
@@ -377,11 +381,16 @@ mutants:
 	done; \
 	$(summary)
 
+# The blocks run side by side, because each spends most of its time in
+# one long serial compile
 coverage:
-	@passed=0; failed=0; \
+	@passed=0; failed=0; mkdir -p build; \
 	for block in $(COV_BLOCKS); do \
-	  log=build/coverage_$$block.log; mkdir -p build; \
-	  $(MAKE) --no-print-directory coverage-block COV_BLOCK=$$block | tee $$log; \
+	  $(MAKE) --no-print-directory coverage-block COV_BLOCK=$$block \
+	    > build/coverage_$$block.log 2>&1 & \
+	done; wait; \
+	for block in $(COV_BLOCKS); do \
+	  log=build/coverage_$$block.log; cat $$log; \
 	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -1); \
 	  if [ -z "$$summary" ]; then failed=$$((failed + 1)); continue; fi; \
 	  passed=$$((passed + $${summary%% passed*})); \
