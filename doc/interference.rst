@@ -579,33 +579,82 @@ wait states.
 =================================
 
 The default settings are the reset values of the settings registers, with
-MODE set to SUPPRESS. The targets of section 12 are measured with them.
+MODE set to SUPPRESS. The targets of section 12 are measured with them. The
+two builds differ in VOTES, THR_MULT, PRE, POST and GAP, because two channels
+cannot vote as reliably as four. The defaults are listed in the following
+table.
+
+.. table:: Default settings
+
+   ============ ======= =======
+   Setting      Large   Small
+   ============ ======= =======
+   CH_EN        0xF     0x3
+   JOINT        1       1
+   VOTES        2       1
+   DIFF_ORDER   2       2
+   LEVEL_SHIFT  8       8
+   LEVEL_CARRY  1       1
+   LEVEL_INIT   0x3FFFF 0x3FFFF
+   THR_MULT     30      44
+   THR_FLOOR    8       8
+   CLIP_LEVEL   0       0
+   PRE          3       7
+   POST         3       7
+   TAPER        8       8
+   GAP          20      40
+   HEAVY_LIMIT  64      64
+   ============ ======= =======
+
+The reset words are DETECT 0x221, LEVEL_CTRL 0x108 and MASK 0x14080303 in the
+large build, and DETECT 0x211, LEVEL_CTRL 0x108 and MASK 0x28080707 in the
+small one.
 
 On white Gaussian noise of rms sigma, second-order differences have the rms
 sigma_y = sqrt(6) sigma, and the level, the mean of \|y\|, tends to
-sqrt(2 / pi) sigma_y = 0.798 sigma_y. With THR_MULT 31 the threshold is
-31 / 8 x 0.798 = 3.09 sigma_y, and one channel hits on a fraction
-p = 2 Q(3.09) = 0.20% of vectors. With JOINT set and VOTES 2 the hit rates
-and the share of masked vectors, about (PRE + POST + 1) times the rate of
-detections, are listed in the following table for both builds.
+sqrt(2 / pi) sigma_y = 0.798 sigma_y. The threshold is THR_MULT / 8 x 0.798
+sigma_y, which is 2.99 sigma_y in the large build and 4.39 sigma_y in the
+small one. One channel then hits on a fraction p = 2 Q(2.99) = 0.28% of
+vectors in the large build and p = 2 Q(4.39) = 1.1e-5 in the small one.
+
+A detection masks a window of W = PRE + POST + 1 vectors. The bridge adds
+the vectors between two detections that lie more than W vectors and at most
+GAP apart, on average r (GAP - W)(GAP - W + 1) / 2 vectors per detection at a
+detection rate r. The rates and the share of masked vectors are listed in
+the following table.
 
 .. table:: Hit rates of the default settings on Gaussian noise
 
-   ===== ================================= =========== ==============
-   Build Detection rate per vector         Mask window Masked vectors
-   ===== ================================= =========== ==============
-   Large 1 - P(0 or 1 of 4 hit) = 2.4e-5   25 vectors  0.059%
-   Small p^2 = 3.9e-6                      25 vectors  0.010%
-   ===== ================================= =========== ==============
+   ===== ===================================== ======== ===================== ==============
+   Build Detection rate per vector             Window W Bridged per detection Masked vectors
+   ===== ===================================== ======== ===================== ==============
+   Large 1 - P(0 or 1 of 4 hit) = 4.6e-5       7        0.0042 vectors        0.032%
+   Small 1 - (1 - p)^2 = 2.3e-5                15       0.0074 vectors        0.034%
+   ===== ===================================== ======== ===================== ==============
 
-A block of 256 vectors estimates the level with a relative error of about
-4.7% rms. With two votes this raises the rates above by about half, and the
-false-masking test measures up to 0.083% in the large build (section 12).
-The wide mask window of PRE and POST 12 bridges the stretch of a long burst
-that sweeps slowly through zero frequency, where its second-order difference
-is small, and the higher threshold pays for the wider window. Tones raise the
-rms of the clean high-passed signal but not its tails, so the rates above are
-the worst case of a scene without bursts.
+On noise the bridge adds less than 0.1% to the masked share. A block of 256
+vectors estimates the level with a relative error of about 4.7% rms, which
+raises the rates above by about half, to 0.048% and 0.052%, and the
+false-masking test of the testbench measures 0.046% and 0.077%. Tones raise the
+rms of the clean high-passed signal but not its tails, so the rates above
+are the worst case of a scene without bursts.
+
+The narrow window of the large build pays for a THR_MULT of 30, low enough to
+catch the weak edges of 15 dB bursts with two votes of four. With two
+channels, two votes need a threshold so low that false masking exceeds 0.1%
+before detection reaches 99%, so the small build detects on either channel
+at a higher THR_MULT of 44 and covers the weak edges with a wider window.
+
+An interfering sweep leaves a hole in the detections where it crosses zero
+frequency, and the hole grows with the burst's length. In the suppression
+scene of section 12 the longest hole between two detections of one burst is
+9 vectors for bursts of up to 51 vectors and 16 for bursts of up to 100 in
+the large build, and 13 and 19 in the small one. GAP 20 closes every such
+hole in the large build. In the small build a window of 15 already closes
+the holes of short bursts, and GAP 40 also joins the sparse detections of
+weak bursts, which the detection target needs. A GAP of 20 or 40 joins two
+bursts that lie closer than that, and the mask then grows by the clean
+stretch between them.
 
 12 Testbench Scene and Figures of Merit
 =======================================
