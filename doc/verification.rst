@@ -662,12 +662,13 @@ in the scene testbench, ``tb_rim_scene``. Its scene model,
 ``dv/model/fw_rim_scene.c``, draws every chirp from a seeded generator of its
 own (splitmix64 with Box-Muller), so that a seed always replays the same
 scene. It keeps every chirp with and without its bursts, and the
-interference alone, until the block's output of that chirp is complete. The
-bench writes every settings register with its reset value and MODE set to
-SUPPRESS, reads them back, commits them with APPLY and drives the chirps back
-to back at one vector a cycle. Each output sample of a scored chirp is also
-checked against the SUPPRESS rule applied to the input with the block's own
-masks.
+interference alone, until the block's output of that chirp is complete.
+After the first reset of a test the bench reads every settings register and
+checks it against the default settings of its build (specification, section
+11). It then writes the defaults with MODE set to SUPPRESS, reads them back,
+commits them with APPLY and drives the chirps back to back at one vector a
+cycle. Each output sample of a scored chirp is also checked against the
+SUPPRESS rule applied to the input with the block's own masks.
 
 The scene is listed in the following table. Levels are rms values against
 the noise rms sigma. A burst's level is the rms of its sweep at the peak of
@@ -715,30 +716,36 @@ is a Hann-windowed FFT of the whole chirp of 1,024 vectors, over bins 0 to
 
 .. table:: Figures as measured
 
-   ============== ================================================================
-   Figure         Measurement
-   ============== ================================================================
-   Detection      A burst counts on a channel when the peak of its own
-                  second-order difference is at least 15 dB above the rms of
-                  the channel's burst-free second-order differences. Its samples
-                  whose difference exceeds three times that rms are counted, and
-                  caught when the channel's mask bit is set
-   False masking  Vectors with any mask bit, over every vector of the burst-free
-                  chirps
-   Floor          Median power of the bins at least 8 from every tone, the
-                  leakage tone and their images, output against the burst-free
-                  chirp passed through the block's masks and the taper of
-                  section 5.2. Only chirps count whose every burst has a
-                  high-passed peak 30 dB or more above the clean high-passed rms
-                  on every channel, and whose bursts cover at most 10%. The
-                  worst chirp and channel is judged
-   Tones          Power of the 5 bins around each tone, output against the same
-                  reference, the worst judged
-   Tone loss      The same tone power, burst-free chirp without suppression
-                  against the output, where the bursts cover at most 5%
-   Control        Median floor without suppression against the median reference
-                  floor, both summed over the scored chirps
-   ============== ================================================================
+   ================ ================================================================
+   Figure           Measurement
+   ================ ================================================================
+   Detection        A burst counts on a channel when the peak of its own
+                    second-order difference is at least 15 dB above the rms of
+                    the channel's burst-free second-order differences. Its samples
+                    whose difference exceeds three times that rms are counted, and
+                    caught when the channel's mask bit is set
+   False masking    Vectors with any mask bit, over every vector of the burst-free
+                    chirps
+   Floor            Median power of the bins at least 8 from every tone, the
+                    leakage tone and their images, output against the burst-free
+                    chirp passed through the block's masks and the taper of
+                    section 5.2. Only chirps count whose every burst has a
+                    high-passed peak 30 dB or more above the clean high-passed rms
+                    on every channel, and whose bursts cover at most 10%. The
+                    worst chirp and channel is judged
+   Tones            Power of the 5 bins around each tone, output against the same
+                    reference, the worst judged
+   Tone loss        The same tone power, burst-free chirp without suppression
+                    against the output, where the bursts cover at most 5%
+   Tone loss alone  Each tone alone, without noise, leakage or other tones,
+                    through the same channel's mask and taper, against the same
+                    tone unmasked. Worst and mean are logged without a target
+   Control          Median floor without suppression against the median reference
+                    floor, both summed over the scored chirps
+   Masked runs      For each burst of a chirp covered at most 5%, the masked
+                    vectors of the runs that touch it. A burst is holed when an
+                    unmasked vector lies between its first and last masked vector
+   ================ ================================================================
 
 The tests of ``dv/tests/rim_scene.list`` are listed in the following table.
 Both builds run every test.
@@ -766,93 +773,179 @@ Both builds run every test.
    rim_throughput 1,000 chirps of 256 to 767 vectors back to back; every vector
                   out 126 cycles after it was presented, bit-exact against the
                   reference model with its mask, tags and report, none lost
+   rim_bridge     200 suppression chirps as in rim_suppress with the default
+                  GAP, then the same chirps from the same seed with GAP 0; no
+                  burst may be holed with the bridge, and at least one must be
+                  without it
+   rim_gap_pair   Chirps of 1,024 vectors with tones and two bursts of 25 and 26
+                  vectors at 40 dB near the centre, 20 with GAP - 8 clean vectors
+                  between them and 20 with GAP; every pair of the first kind
+                  must be joined into one masked run, and none of the second
    ============== ================================================================
+
+In rim_gap_pair the detections at the burst edges lie one to four vectors
+further apart than the bursts themselves (at least 400 pairs of each build
+in a C model of the scene), so the first kind is always within GAP and the second always beyond
+it. A pair is joined when every vector between its bursts is masked on every
+channel. PRE + POST + 1 is well below GAP in both builds, so the window alone
+never joins a pair.
 
 The floor is the median of its bins, not their mean. In the reference the
 leakage line is zeroed with the masked samples, and its spread over the
-nearest kept bins puts the mean 9.4 dB above the median, against 1.6 dB for
+nearest kept bins puts the mean 9.4 to 9.6 dB above the median, against 1.6 dB for
 noise alone (the unmasked chirp). The mean would then measure the spread of
 the leakage line, not the noise floor. The mean is logged beside every floor
-figure. A tone's loss through its own mask and taper, without the other
-lines, is logged as well.
+figure.
 
 Findings IR-3 and IR-4 of the block's review are covered by rim_suppress, and
 by rim_detect with rim_false_mask, respectively. Settings other than the
-defaults can be given to the bench as plusargs (THR_MULT, VOTES, PRE, POST,
-LEVEL_SHIFT and TAPER) for sweeps outside the regression. They are never used
-by the test list.
+defaults can be given to the bench as plusargs for sweeps outside the
+regression: THR_MULT in decimal, DETECT, LEVEL_CTRL and MASK as whole
+register words in hexadecimal, and VOTES, LEVEL_SHIFT, PRE, POST, TAPER and
+GAP as single fields in decimal. They are never used by the test list, and
+the check of the reset values still compares against the defaults.
 
 5.6 Scene Results
 -----------------
 
-The figures measured with the default settings (THR_MULT 31, PRE and POST
-12) are listed in the following table. Seeds are those of the test list.
+The scene and integration lists were run in full in both builds with the
+simulator, with the default settings of the specification's section 11
+(large build THR_MULT 30, PRE and POST 3, GAP 20, small build VOTES 1,
+THR_MULT 44, PRE and POST 7, GAP 40, both TAPER 8). Seeds are those of the
+test list. The figures are listed in the following table.
 
 .. table:: Figures with the default settings
 
-   ============== ===== ========================================== ===========
-   Figure         Build Measured                                   Target
-   ============== ===== ========================================== ===========
-   Detection      Large 99.99% without tones (1,051 bursts),       >= 99%
-                        99.95% with tones (1,096 bursts)
-   Detection      Small 99.65% without tones, 98.14% with tones    >= 99%
-   False masking  Large 0.083% without tones, 0 with tones         <= 0.1%
-   False masking  Small 0.019% without tones, 0 with tones         <= 0.1%
-   Floor          Large worst 0.0 dB over 1,600 chirp channels     <= 3 dB
-   Floor          Small worst 0.0 dB over 800 chirp channels       <= 3 dB
-   Tones          Large worst 0.0 dB over 7,000 tones              <= 0.5 dB
-   Tones          Small worst 0.0 dB over 3,500 tones              <= 0.5 dB
-   Tone loss      Large worst 3.8 dB, mean 0.8 dB                  <= 1.5 dB
-   Tone loss      Small worst 2.9 dB, mean 0.7 dB                  <= 1.5 dB
-   Control        Large 33.2 dB                                    >= 10 dB
-   Control        Small 33.1 dB                                    >= 10 dB
-   Throughput     Both  0 of 510,812 vectors lost                  0
-   Level step     Large lock ended within the first chirp          third chirp
-                        (1,024 and 23 vectors masked, then none)
-   Level step     Small lock ended within the first chirp          third chirp
-                        (1,024 and 22 vectors masked, then none)
-   ============== ===== ========================================== ===========
+   ================ ===== ========================================== ===========
+   Figure           Build Measured                                   Target
+   ================ ===== ========================================== ===========
+   Detection        Large 99.96% without tones (1,051 bursts),       >= 99%
+                          99.79% with tones (1,096 bursts)
+   Detection        Small 99.91% without tones (1,062 bursts),       >= 99%
+                          99.17% with tones (1,017 bursts)
+   False masking    Large 0.046% without tones, 0 with tones         <= 0.1%
+   False masking    Small 0.077% without tones, 0 with tones         <= 0.1%
+   Floor            Large worst 0.11 dB over 1,600 chirp channels    <= 3 dB
+   Floor            Small worst 0.00 dB over 800 chirp channels      <= 3 dB
+   Tones            Large worst 0.01 dB over 7,000 tones             <= 0.5 dB
+   Tones            Small worst 0.00 dB over 3,500 tones             <= 0.5 dB
+   Tone loss        Large worst 4.9 dB, mean 0.54 dB (3,956 tones)   <= 1.5 dB
+   Tone loss        Small worst 3.7 dB, mean 0.63 dB (2,012 tones)   <= 1.5 dB
+   Tone loss alone  Large worst 1.7 dB, mean 0.57 dB                 none
+   Tone loss alone  Small worst 2.1 dB, mean 0.64 dB                 none
+   Control          Large 33.0 dB                                    >= 10 dB
+   Control          Small 33.0 dB                                    >= 10 dB
+   Throughput       Both  0 of 510,812 vectors lost, bit-exact       0
+   Level step       Large lock ended within the first chirp          third chirp
+                          (1,024 and 14 vectors masked, then none)
+   Level step       Small lock ended within the first chirp          third chirp
+                          (1,024 and 18 vectors masked, then none)
+   ================ ===== ========================================== ===========
 
-The defaults were THR_MULT 29 with PRE and POST 3 at first. With them the
-floor and tone figures missed (worst 17.0 dB and 12.8 dB in the large build),
-because long bursts sweep slowly through zero frequency, where the
-second-order difference is small, and leave a gap of up to about 20 vectors
-in mid-burst that a PRE and POST of 3 cannot bridge. PRE and POST of 12
-bridge it, and THR_MULT 31 pays for the wider window on false masking. The
-tone loss is set by the leakage line. Zeroed with the masked samples, it
-spreads over weak low tones, and the output equals the reference there. The
-same tone alone, through the same mask and taper, loses at most 2.5 dB.
+Tone loss misses in both builds and is a known issue. The mean loss and the
+loss of each tone alone are set by the mask length, and the worst loss by
+the 20 to 40 dB leakage line, which is zeroed with the masked samples and
+spreads into weak tones at low beat frequencies. Two attempts were made.
+Narrow windows with the bridge lowered the mean loss from 0.8 to 0.5 dB and
+the loss of a tone alone from 2.5 to 1.7 dB in the large build, but the
+worst stayed at 3.2 to 4.9 dB over six seeds. TAPER 32 lowered the worst by
+about 0.3 dB on average over the same seeds, to 3.3 dB on the list seed of
+the large build, but raised the mean and the loss of a tone alone by 0.3 and
+1 dB. A mask equal to each burst's own extent, set in place of the block's
+mask in a C model of the scene, still loses 3.3 to 5.7 dB in the large build
+over TAPER 0 to 32, so the target cannot be met by any setting with this
+leakage line.
 
-In the small build both channels must hit. The best settings found for the
-small build in a sweep with the earlier defaults are listed in the following
-table. LEVEL_SHIFT of 9 or 10 leaves the level at LEVEL_INIT in chirps of 512
-vectors, because a partial block is discarded at every chirp start.
+The bridge run and the pair run are listed in the following table.
 
-.. table:: Small build detection with other settings
+.. table:: Bridge and burst pairs
 
-   ======== === ==== ============= ============= ==============
-   THR_MULT PRE POST Detection     Detection     False masking
-                     without tones with tones    without tones
-   ======== === ==== ============= ============= ==============
-   27       6   6    99.78%        98.70%        0.077%
-   28       8   8    99.80%        98.74%        0.068%
-   28       10  10   99.82%        98.90%        0.084%
-   23       6   6    99.96%        99.55%        0.67%
-   ======== === ==== ============= ============= ==============
+   ============== ===== ===============================================================
+   Run            Build Measured
+   ============== ===== ===============================================================
+   rim_bridge     Large GAP 20: 32.1 masked vectors per burst of 26.3, 0 of 363
+                        bursts holed, floor worst 0.03 dB. GAP 0: 31.3 masked, 23
+                        holed, floor worst 15.6 dB. Tone loss worst 2.6 dB, mean
+                        0.54 dB in both
+   rim_bridge     Small GAP 40: 41.4 masked vectors per burst of 27.7, 0 of 338
+                        bursts holed, floor worst 0.00 dB. GAP 0: 40.2 masked, 2
+                        holed, floor worst 1.7 dB. Tone loss worst 3.1 dB, mean
+                        0.57 dB in both
+   rim_gap_pair   Large 20 of 20 pairs 12 apart joined (68.8 masked vectors a
+                        chirp), 0 of 20 pairs 20 apart (62.6)
+   rim_gap_pair   Small 20 of 20 pairs 32 apart joined (96.5 masked vectors a
+                        chirp), 0 of 20 pairs 40 apart (78.2)
+   ============== ===== ===============================================================
 
-No set of VOTES 2 meets both the detection and the false-masking targets in
-the small build.
+Without the bridge a burst of the suppression scene keeps a hole of up to 16
+vectors in the large build, and its floor rises by up to 15.6 dB. In the
+small build the window of 15 vectors closes most holes by itself. The holes
+lie mostly in bursts longer than 51 vectors, so the bridge adds about one
+masked vector per burst in the chirps that the tone loss covers, and the
+tone loss is the same with and without it. A joined pair masks the clean
+stretch between its bursts as well. In the large build it masks 68.8
+vectors a chirp against 62.6 for a pair kept apart, although its bursts lie
+8 vectors closer.
+
+The defaults were chosen with a C model written from the block's
+specification and linked with the scene model. It gave the same figures as
+the simulator on rim_suppress (large), rim_detect (small) and rim_bridge
+(small) with the final settings. The earlier defaults, THR_MULT 31 with PRE
+and POST 12 and no bridge, missed the small build's detection (98.14% with
+tones). The longest hole between two detections of one burst, over five
+seeds of the suppression scene, is listed in the following table.
+
+.. table:: Longest hole inside one burst
+
+   =========== ================ ================ ================
+   Build       20 to 51 vectors 52 to 75 vectors 76 to 100 vectors
+   =========== ================ ================ ================
+   Large       9                13               16
+   Small       13               16               19
+   =========== ================ ================ ================
+
+GAP must exceed the hole by one. The floor figure covers bursts of up to 100
+vectors, so the large build needs GAP 17 or more (its floor is 14.4 dB at GAP
+14 and 0.56 dB at 17). The small build's detection with tones is 98.96% at
+GAP 24, 99.00% at 32 and 99.11% at 40, worst of ten seeds. With two votes no
+setting of the small build met both detection and false masking (THR_MULT 26
+with PRE and POST 4 gave 98.33% with tones at 0.099% false masking). The
+chosen sets were also run on seeds other than the list's in the C model, and
+the worst figures are listed in the following table.
+
+.. table:: Worst figures over other seeds
+
+   ============== ===== ======================================== ============
+   Figure         Build Worst                                    Seeds
+   ============== ===== ======================================== ============
+   Detection      Large 99.96% without tones, 99.70% with tones  1 to 91
+   Detection      Small 99.86% without tones, 99.11% with tones  1 to 91
+   False masking  Large 0.049%                                   2 to 92
+   False masking  Small 0.086%                                   2 to 92
+   Floor, tones   Large 0.56 dB, 0.06 dB                         3 to 93
+   Floor, tones   Small 0.00 dB, 0.00 dB                         3 to 93
+   Tone loss      Large 4.9 dB (alone 1.8 dB)                    3 to 93
+   Tone loss      Small 5.8 dB (alone 2.2 dB)                    3 to 93
+   Control        Both  26.6 dB or more                          3 to 93
+   ============== ===== ======================================== ============
+
+Each range holds ten seeds in steps of ten. The small build meets detection
+and false masking with margins of only 0.11% and 0.014% on its worst seeds.
+In rim_detect of the small build one burst channel of 1,920 with tones has
+none of its strong samples masked, a burst 15 to 20 dB above the clean
+high-passed rms, which the share over all samples hides.
 
 5.7 Integration Bench
 ---------------------
 
 The integration testbench, ``tb_rim_int``, runs a large sequencer
 (``fw_rcs_top``) whose ADC window and strobe drive an ADC model in front of a
-large ``fw_rim_top`` with the default settings. Three profiles with their
-own ADC_START, ADC_COUNT (256, 512 and 384) and IDLE are played in turn, so
-that every chirp changes profile, in frames started by CTRL.START. Each strobe
-in a window takes the next sample of a new scene chirp. The sample goes to
-the block at the next strobe, or when the window closes, so that the first
+large ``fw_rim_top``. The bench writes the default settings of the large
+build by value, with MODE set to SUPPRESS. Three profiles with their own
+ADC_START, ADC_COUNT (256, 512 and 384) and IDLE are played in turn, so that
+every chirp changes profile, in frames started by CTRL.START. Each strobe in
+a window takes the next sample of a new scene chirp. The sample goes to the
+block at the next strobe, or when the window closes, so that the first
 sample of a window carries the first tag and the last sample the last tag.
 
 The bench checks that every chirp reaches the block with the ADC_COUNT of its
@@ -860,17 +953,17 @@ profile, that every vector leaves in the cycle given by the ready rule,
 bit-exact against the reference model with its mask, tags and report, that
 every chirp leaves, and that the sequencer counts no late event. The tests of
 ``dv/tests/rim_int.list`` run in the large build and are listed in the
-following table.
+following table. All three passed with the new defaults.
 
 .. table:: Integration tests
 
-   ============ ======= ==========================================
-   Test         ADC_DIV Frames
-   ============ ======= ==========================================
-   rim_int_div1 1       4 frames of 36 chirps
-   rim_int_div2 2       3 frames of 30 chirps
-   rim_int_div3 3       3 frames of 24 chirps
-   ============ ======= ==========================================
+   ============ ======= ========================= =================
+   Test         ADC_DIV Frames                    Vectors, masked
+   ============ ======= ========================= =================
+   rim_int_div1 1       4 frames of 36 chirps     55,296, 1,487
+   rim_int_div2 2       3 frames of 30 chirps     34,560, 733
+   rim_int_div3 3       3 frames of 24 chirps     27,648, 1,090
+   ============ ======= ========================= =================
 
 6 Random Initial State
 ======================
