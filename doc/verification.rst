@@ -808,11 +808,11 @@ the check of the reset values still compares against the defaults.
 5.6 Scene Results
 -----------------
 
-The scene and integration lists were run in full in both builds with the
-simulator, with the default settings of the specification's section 11
-(large build THR_MULT 30, PRE and POST 3, GAP 20, small build VOTES 1,
-THR_MULT 44, PRE and POST 7, GAP 40, both TAPER 8). Seeds are those of the
-test list. The figures are listed in the following table.
+The scene list was run in full in both builds and the integration list in
+the large build, with the simulator and the default settings of the
+specification's section 11 (large build THR_MULT 30, PRE and POST 3, GAP 20,
+small build VOTES 1, THR_MULT 44, PRE and POST 7, GAP 40, both TAPER 8).
+Seeds are those of the test list. The figures are listed in the following table.
 
 .. table:: Figures with the default settings
 
