@@ -450,7 +450,9 @@ cases:
 The registers are listed in the following table. Access types are RW (read
 and write), RO (read only), WO (write only, reads as zero), W1C (read, write
 one to clear) and WC (read, any write clears). The settings registers are
-marked S. Bits not listed read as zero.
+marked S. Bits not listed read as zero. The reset values of DETECT, THR_MULT
+and MASK differ between the builds and are given with the default settings
+in section 11.
 
 .. table:: Register map
 
@@ -461,13 +463,13 @@ marked S. Bits not listed read as zero.
    0x004     BUILD         RO     build        [2:0] NUM_RX
    0x008     MODE          RW S   0            [1:0] MODE: 0 BYPASS, 1 DETECT, 2 SUPPRESS
    0x00C     CH_EN         RW S   all          [NUM_RX-1:0] channel enables
-   0x010     DETECT        RW S   0x221        [0] JOINT, [6:4] VOTES, [9:8] DIFF_ORDER (1 or 2)
+   0x010     DETECT        RW S   per build    [0] JOINT, [6:4] VOTES, [9:8] DIFF_ORDER (1 or 2)
    0x014     LEVEL_CTRL    RW S   0x108        [3:0] LEVEL_SHIFT (3 to 10), [8] LEVEL_CARRY
    0x018     LEVEL_INIT    RW S   0x3FFFF      [17:0] initial level
-   0x01C     THR_MULT      RW S   31           [7:0] threshold factor in eighths
+   0x01C     THR_MULT      RW S   per build    [7:0] threshold factor in eighths
    0x020     THR_FLOOR     RW S   8            [17:0] threshold floor
    0x024     CLIP_LEVEL    RW S   0            [15:0] clip level, 0 disables the clip test
-   0x028     MASK          RW S   0x80C0C      [5:0] PRE, [15:8] POST, [21:16] TAPER,
+   0x028     MASK          RW S   per build    [5:0] PRE, [15:8] POST, [21:16] TAPER,
                                                [29:24] GAP
    0x02C     HEAVY_LIMIT   RW S   64           [15:0] masked vectors above which HEAVY is set
    0x030     APPLY         WO     0            [0] APPLY
