@@ -72,10 +72,10 @@ module fw_rim_cover #(
 
   // Reset values of the fields above, one set per build
   localparam cover_cfg_t RESET_CFG = NUM_RX == 2
-      ? '{mode: MODE_BYPASS, en: '1, joint: 1'b1, votes: 3'd2, pre: 6'd12, post: 8'd12,
-          taper: 6'd8, gap: 6'd0}
-      : '{mode: MODE_BYPASS, en: '1, joint: 1'b1, votes: 3'd2, pre: 6'd12, post: 8'd12,
-          taper: 6'd8, gap: 6'd0};
+      ? '{mode: MODE_BYPASS, en: '1, joint: 1'b1, votes: 3'd1, pre: 6'd7, post: 8'd7,
+          taper: 6'd8, gap: 6'd40}
+      : '{mode: MODE_BYPASS, en: '1, joint: 1'b1, votes: 3'd2, pre: 6'd3, post: 8'd3,
+          taper: 6'd8, gap: 6'd20};
 
   // ==========================================================================
   // Transfers
