@@ -455,7 +455,11 @@ levels. It knows of cycles only what the specification makes visible: the
 order of an APPLY and a chirp start (section 6.2) and the visibility cycles
 of the registers (section 7.3). The taper weights are computed from the
 formula of section 5.2 in double precision and rounded to the nearest
-integer.
+integer. A sample is bridged by the model when the nearest detections of its
+channel on either side, in the same chirp, are at most GAP apart, and the
+model reports an error if a bridged sample does not lie between two masked
+samples of its chirp. The reset values of the settings registers are kept in
+one table of the model, one row per build.
 
 The bench computes the cycle of every output vector itself, from the cycles
 in which the vectors were presented and the chirps closed, by the ready rule
@@ -491,75 +495,106 @@ both builds.
 
 .. table:: Interference block tests
 
-   ============== ================================================================
-   Test           Purpose
-   ============== ================================================================
-   smoke          Reset values, chirps in BYPASS, then the default settings in
-                  SUPPRESS
-   regs           Every register with ones, zeros and random words, each bad
-                  field value, read-only, write-only and clear-on-write
-                  registers, strobes, unmapped and misaligned addresses, the
-                  shadow read back before APPLY
-   apb_errors     Refused and accepted transfers back to back with traffic,
-                  settings writes while PENDING
-   mode_bypass,   Each mode with random settings and random chirps, one vector
-   mode_detect,   a cycle and random spacing, with register reads alongside
+   ================ ================================================================
+   Test             Purpose
+   ================ ================================================================
+   smoke            Reset values, chirps in BYPASS, then the default settings in
+                    SUPPRESS
+   regs             Every register with ones, zeros and random words, each bad
+                    field value, every GAP, read-only, write-only and
+                    clear-on-write registers, strobes, unmapped and misaligned
+                    addresses, the shadow read back before APPLY, a GAP taken
+                    with APPLY and a MASK write refused while it is pending
+   apb_errors       Refused and accepted transfers back to back with traffic,
+                    settings writes while PENDING
+   mode_bypass,     Each mode with random settings and random chirps, one vector
+   mode_detect,     a cycle and random spacing, with register reads alongside
    mode_suppress
-   limits         Every TAPER with PRE 63 and POST 0, then PRE 0 and POST 255,
-                  LEVEL_SHIFT 3 and 10, DIFF_ORDER 1 and 2, THR_MULT 0 and 255,
-                  CLIP_LEVEL, JOINT and channel subsets, full-scale white chirps
-   dense          Chirps back to back at one vector a cycle
-   sparse         Random spacing inside and between chirps
-   short_chirps   Chirps of 1 to 40 vectors right after a long chirp and after
-                  an idle output, chirps shorter than DELAY, PRE 63 and TAPER 32
-   edge_bursts    Bursts at a chirp's first and last vectors with PRE 63 and
-                  TAPER 32, chirps of 1 to 300 vectors
-   tag_errors     A missing last tag followed by a first after 0 to 200 idle
-                  cycles, stray vectors, a last tag on a stray, chirps of one
-                  vector, and a chirp held open until the next first
-   apply_dense    APPLY commits as fast as the registers take them, during
-                  short and long chirps at one vector a cycle, with settings
-                  writes refused while PENDING
-   apply_random   The same with random spacing
-   apply_spacing  The review case of IR-2: a change during a chirp of 1,000
-                  vectors, chirps of 5 vectors back to back and a second change
-                  during the first of them, at one vector a cycle and at one in
-                  two cycles, the second change on the same chirp in both
-   pending        PENDING and STATUS.MODE read back to back from the APPLY on,
-                  with the chirp start that takes the change 0 to 6 cycles
-                  after the APPLY
-   status         STATUS read back to back through drains, idle gaps and
-                  chirps held open
-   votes          VOTES of zero, VOTES above the enabled count, a single
-                  channel, no channel enabled
-   levels         LEVEL at idle after every chirp, with LEVEL_CARRY on and off,
-                  LEVEL_SHIFT 3 to 10 and BYPASS chirps in between
-   starve         A low LEVEL_INIT and a step up of the signal under
-                  LEVEL_CARRY, the level taken back to the largest value after
-                  STARVE vectors without a clean one, LEVEL at idle
-   thr_floor_edge THR_MULT 0 and DIFF_ORDER 1, so that THR_FLOOR alone sets the
-                  threshold, with first differences equal to it on most vectors
-                  and one above it on others, floors from 0 to 65,535 in DETECT
-                  and SUPPRESS
-   saturation     A chirp of 132,000 vectors masked on every other vector,
-                  MASKED and BURSTS saturated, HEAVY and the counters
-   irq            Interrupt enables, W1C and counter clears placed in the
-                  cycles around reports and tag errors
-   reset_mid      Reset alone in mid-traffic and in mid-drain, with an access
-                  and a vector in the first cycle after it
-   random         Everything above at random, with resets
-   ============== ================================================================
+   limits           Every TAPER with PRE 63 and POST 0, then PRE 0 and POST 255,
+                    LEVEL_SHIFT 3 and 10, DIFF_ORDER 1 and 2, THR_MULT 0 and 255,
+                    CLIP_LEVEL, JOINT and channel subsets, full-scale white chirps
+   dense            Chirps back to back at one vector a cycle
+   sparse           Random spacing inside and between chirps
+   short_chirps     Chirps of 1 to 40 vectors right after a long chirp and after
+                    an idle output, chirps shorter than DELAY, PRE 63 and TAPER 32
+   edge_bursts      Bursts at a chirp's first and last vectors with PRE 63 and
+                    TAPER 32, chirps of 1 to 300 vectors
+   tag_errors       A missing last tag followed by a first after 0 to 200 idle
+                    cycles, stray vectors, a last tag on a stray, chirps of one
+                    vector, and a chirp held open until the next first
+   apply_dense      APPLY commits as fast as the registers take them, during
+                    short and long chirps at one vector a cycle, with settings
+                    writes refused while PENDING
+   apply_random     The same with random spacing
+   apply_spacing    The review case of IR-2: a change during a chirp of 1,000
+                    vectors, chirps of 5 vectors back to back and a second change
+                    during the first of them, at one vector a cycle and at one in
+                    two cycles, the second change on the same chirp in both
+   pending          PENDING and STATUS.MODE read back to back from the APPLY on,
+                    with the chirp start that takes the change 0 to 6 cycles
+                    after the APPLY
+   status           STATUS read back to back through drains, idle gaps and
+                    chirps held open
+   votes            VOTES of zero, VOTES above the enabled count, a single
+                    channel, no channel enabled
+   levels           LEVEL at idle after every chirp, with LEVEL_CARRY on and off,
+                    LEVEL_SHIFT 3 to 10 and BYPASS chirps in between
+   starve           A low LEVEL_INIT and a step up of the signal under
+                    LEVEL_CARRY, the level taken back to the largest value after
+                    STARVE vectors without a clean one, LEVEL at idle
+   thr_floor_edge   THR_MULT 0 and DIFF_ORDER 1, so that THR_FLOOR alone sets the
+                    threshold, with first differences equal to it on most vectors
+                    and one above it on others, floors from 0 to 65,535 in DETECT
+                    and SUPPRESS
+   saturation       A chirp of 132,000 vectors masked on every other vector,
+                    MASKED and BURSTS saturated, HEAVY and the counters
+   irq              Interrupt enables, W1C and counter clears placed in the
+                    cycles around reports and tag errors
+   reset_mid        Reset alone in mid-traffic and in mid-drain, with an access
+                    and a vector in the first cycle after it
+   random           Everything above at random, with resets
+   gap_values       GAP 0, 1, PRE + POST + 1, PRE + POST + 2 and 63 with detection
+                    pairs at the distances around each, nothing bridged up to
+                    PRE + POST + 1
+   gap_exact        Detection pairs exactly GAP and GAP + 1 apart, GAP from 2 to 63
+   gap_chirp_end    A bridge that ends on a chirp's last vector, a pair GAP + 1
+                    apart that ends there, and a detection near a chirp's end with
+                    the next on the following chirp's first vector, back to back
+                    and closed by a tag error, which must not bridge
+   gap_short_chirp  Chirps shorter than GAP with detections on their first and
+                    last vectors, back to back and after a long chirp
+   gap_pre_post_max Bridges beside PRE 63 and POST 255 runs, together and alone,
+                    at a chirp's start, middle and end
+   gap_clean        The level hold-off with GAP above POST, LEVEL read in the hole
+                    of a burst before the bridge closes (zero), past GAP (the
+                    hole's first difference), and at the hold-off's edge, then
+                    with POST above GAP
+   gap_joint        Bridges of joint detections with VOTES 1, 0 and NUM_RX, and
+                    with VOTES above the enabled count
+   gap_apply        GAP changed between two chirps back to back by APPLY, to a
+                    bridging value and back, with a MASK write refused while the
+                    change is pending
+   gap_random       Random settings with GAP, placed and swept bursts, changes
+                    during traffic and resets
+   ================ ================================================================
 
-The seeds are fixed in the list, which holds 44 runs per build and nine
-more from a random initial state (section 6). The whole list takes about two
+Stimulus for the gap tests places detections on chosen vectors, either by
+full-scale spikes on quiet samples with CLIP_LEVEL set and THR_FLOOR above
+every high-passed magnitude, or by steps between two levels with DIFF_ORDER 1
+and no clip test. These tests also count the bridged samples from the placed
+detections on their own and compare the sum with the model's. The levels of
+gap_clean are checked against fixed values as well as against the model.
+
+The seeds are fixed in the list, which holds 54 runs per build and 13
+more from a random initial state (section 6). The whole list takes about three
 minutes of CPU time per build with the simulator, and no run takes more than
-6 seconds.
+7 seconds.
 
-The tests are kept in three groups, one a file, as in the top-level bench
+The tests are kept in four groups, one a file, as in the top-level bench
 (section 2.1): ``ctrl`` in ``dv/rim/fw_rim_tb_tests.svh``, ``stream`` in
-``fw_rim_tb_tests_stream.svh`` and ``apply`` in ``fw_rim_tb_tests_apply.svh``,
-selected by ``FW_TB_GROUP_CTRL``, ``FW_TB_GROUP_STREAM`` and
-``FW_TB_GROUP_APPLY``.
+``fw_rim_tb_tests_stream.svh``, ``apply`` in ``fw_rim_tb_tests_apply.svh`` and
+``gap`` in ``fw_rim_tb_tests_gap.svh``, selected by ``FW_TB_GROUP_CTRL``,
+``FW_TB_GROUP_STREAM``, ``FW_TB_GROUP_APPLY`` and ``FW_TB_GROUP_GAP``.
 
 5.3 Review Findings
 -------------------
@@ -595,8 +630,9 @@ The cover points are in ``dv/rim/fw_rim_cover.sv``, bound into
 ``fw_rim_top`` through ``dv/rim_cover.f``. They use the top-level ports
 alone. The settings of each chirp are rebuilt from the APB transfers and the
 input stream by the rules of section 6 of the block's specification, and a
-queue carries them to the output side. The cover points are listed in the
-following table.
+queue carries them to the output side. The reset values of the rebuilt fields
+are given once per build in the cover module, and must follow the model's
+table. The cover points are listed in the following table.
 
 .. table:: Interference block cover points
 
@@ -638,6 +674,26 @@ following table.
    cp_tag_clear_event       A TAG_COUNT clear in the cycle in which a tag error counts
    cp_irq_clear_event       An INTERFERED clear in the cycle of an interfered report
    cp_irq_raised            ``o_irq`` high
+   cp_gap_zero              A chirp starts with GAP 0 in DETECT or SUPPRESS, with a
+                            channel enabled
+   cp_gap_max               The same with GAP 63
+   cp_gap_within_window     The same with GAP from 1 to PRE + POST + 1
+   cp_gap_bridging          The same with GAP above PRE + POST + 1
+   cp_gap_over_post         The same with GAP above POST
+   cp_gap_pre_post_max      The same with PRE 63, POST 255 and GAP 63
+   cp_gap_joint_votes_one   A chirp starts with GAP above PRE + POST + 1, JOINT set and
+                            VOTES 1
+   cp_gap_joint_votes_all   The same with VOTES equal to NUM_RX and every channel enabled
+   cp_gap_change            A chirp start takes a change of GAP
+   cp_gap_change_b2b        The same in the cycle after the previous chirp's last vector
+   cp_gap_short_chirp       A chirp with GAP above PRE + POST + 1 closes with fewer
+                            vectors than GAP
+   cp_gap_masked            A masked vector leaves in SUPPRESS with GAP above
+                            PRE + POST + 1
+   cp_gap_masked_at_last    A chirp's last vector leaves masked with GAP above
+                            PRE + POST + 1
+   cp_gap_masks_meet        A chirp's first vector leaves masked right after a masked last
+                            vector, with GAP above PRE + POST + 1
    cp_reset_in_traffic      Reset while a chirp is open
    cp_reset_in_drain        Reset while a closed chirp drains
    cp_access_after_reset    An access whose setup cycle is the first after reset
@@ -647,12 +703,19 @@ following table.
 ``make coverage`` measures the block on its own RTL (``rtl/rim``) over the
 rim bench, with these cover points and the exclusions of
 ``lint/rim_coverage_waivers``. Run over the 86 lines of the list without a
-random start, with one build per test group, all runs passed, line coverage
-was 963 of 966 (99.7%), branch coverage 907 of 912 (99.5%), and all 36 cover
-points were hit. The missed lines and branches all lie in the register unit.
-A group builds in three to eight minutes on a shared machine, against more
-than twelve for all the tests in one model, so the coverage flow should name
-the three group files for the rim bench as it does for the top-level bench.
+random start, before the GAP bridge was added, with one build per test
+group, all runs passed, line coverage was 963 of 966 (99.7%), branch coverage
+907 of 912 (99.5%), and all 36 cover points of that time were hit. The missed
+lines and branches all lay in the register unit. A group builds in three to
+eight minutes on a shared machine, against more than twelve for all the tests
+in one model, so the coverage flow names the four group files of the rim
+bench.
+
+The full flow has not been run since the GAP bridge was added, so the
+figures above do not include the ``gap`` group. That group alone was built
+for coverage in both builds and run over its 20 lines without a random
+start. All runs passed and all 14 GAP cover points were hit in each build.
+Line and branch figures were not taken from those runs.
 
 5.5 Scene Bench
 ---------------
