@@ -158,10 +158,15 @@ The interference block has the following features.
   from a block mean of 2^3 to 2^10 clean samples, carried from chirp to chirp
   or restarted, with a product factor, a floor, a clip test and a joint vote
   over the enabled channels; a starved channel recovers its level by itself.
-- Masks that extend up to 63 samples before and 255 after each detection,
-  formed for every vector directly from a 128-vector flag history, and a
-  raised-cosine taper of 4, 8, 16 or 32 samples at each masked run, from a
-  generated weight table and a two-stage multiply.
+- Masks that extend up to 63 samples before and 255 after each detection
+  and bridge the hole between two detections up to 63 vectors apart, where
+  an interfering sweep crosses zero frequency, formed for every vector
+  directly from a 128-vector flag history, and a raised-cosine taper of 4, 8,
+  16 or 32 samples at each masked run, from a generated weight table and a
+  two-stage multiply.
+- Default settings for each build, chosen on the scene of the specification:
+  two votes of four channels with PRE and POST 3 and GAP 20 (large), one
+  vote of two channels with PRE and POST 7 and GAP 40 (small).
 - Tag checks that close a chirp at its last vector or at the next first,
   drop stray vectors and report both as tag errors.
 - Settings in a shadow copy committed by APPLY, taking effect at a chirp
@@ -245,7 +250,7 @@ target that produced it. The sequencer's results come first.
 | Formal proofs at small sizes | proved | 5 of 5 proved by k-induction | `make formal` |
 | Synthesis, large build | | 72,150 cells, 18,314 flops, 4 RAM macros, worst setup slack -92.3 ps (known issue) | `make synth` |
 | Layout, large build | | 82,715 cells, 12,873 um2 of cells in a 29,813 um2 core | `make pnr` |
-| Runs from a random initial state, reset in mid-traffic included | pass | 39 of 39 runs of the sequencer's and the engine's benches and 9 of 9 of the interference bench, two-state values from a seed, no design fault found | `make test` (list lines marked random) |
+| Runs from a random initial state, reset in mid-traffic included | pass | 39 of 39 runs of the sequencer's and the engine's benches and 13 of 13 of the interference bench, two-state values from a seed, no design fault found | `make test` (list lines marked random) |
 
 The calibration engine's results are listed below.
 
@@ -272,26 +277,29 @@ settings of section 11.
 
 | Target | Requirement | Measured | Make target |
 |--------|-------------|----------|-------------|
-| Output vectors, masks, tags and chirp reports bit-exact, each vector in the cycle of the ready rule | equal to the model | 97 of 97 runs in all three modes, 44 tests in each build and 9 runs from a random initial state | `make test` (rim bench) |
-| Detection of samples whose burst high-passed magnitude exceeds three times the clean rms, bursts at least 15 dB above it | at least 99% over 1,000 bursts | large build: 99.99% without tones (1,051 bursts), 99.95% with tones (1,096 bursts); small build: 99.65% and 98.14% (known issue) | `make test` (rim_scene rim_detect) |
-| False masking on chirps without bursts | at most 0.1% | 0.083% (large), 0.019% (small) without tones, 0 with tones | `make test` (rim_scene rim_false_mask) |
-| Noise floor against the burst-free chirp through the same mask and taper | within 3 dB | worst 0.0 dB over 1,600 (large) and 800 (small) chirp channels | `make test` (rim_scene rim_suppress) |
-| Tones against the same reference | within 0.5 dB | worst 0.0 dB over 7,000 (large) and 3,500 (small) tones | `make test` (rim_scene rim_suppress) |
-| Tone loss where bursts cover at most 5% | at most 1.5 dB | worst 3.8 dB (large), 2.9 dB (small), mean 0.8 dB and 0.7 dB (known issue) | `make test` (rim_scene rim_suppress) |
-| Control: floor without suppression | at least 10 dB higher | 33.2 dB (large), 33.1 dB (small) | `make test` (rim_scene rim_suppress) |
+| Output vectors, masks, tags and chirp reports bit-exact, each vector in the cycle of the ready rule | equal to the model | 121 of 121 runs in all three modes, 34 tests in each build, the bridge tests among them, and 13 runs from a random initial state | `make test` (rim bench) |
+| Detection of samples whose burst high-passed magnitude exceeds three times the clean rms, bursts at least 15 dB above it | at least 99% over 1,000 bursts | large build: 99.96% without tones (1,051 bursts), 99.79% with tones (1,096 bursts); small build: 99.91% (1,062 bursts) and 99.17% (1,017 bursts) | `make test` (rim_scene rim_detect) |
+| False masking on chirps without bursts | at most 0.1% | 0.046% (large), 0.077% (small) without tones, 0 with tones | `make test` (rim_scene rim_false_mask) |
+| Noise floor against the burst-free chirp through the same mask and taper | within 3 dB | worst 0.11 dB over 1,600 (large) and 0.00 dB over 800 (small) chirp channels | `make test` (rim_scene rim_suppress) |
+| Tones against the same reference | within 0.5 dB | worst 0.01 dB over 7,000 (large) and 0.00 dB over 3,500 (small) tones | `make test` (rim_scene rim_suppress) |
+| Tone loss where bursts cover at most 5% | at most 1.5 dB | worst 4.9 dB (large), 3.7 dB (small), mean 0.54 dB and 0.63 dB (known issue) | `make test` (rim_scene rim_suppress) |
+| Tone loss of each tone alone through the same masks | no target | worst 1.7 dB (large), 2.1 dB (small), mean 0.57 dB and 0.64 dB | `make test` (rim_scene rim_suppress) |
+| Control: floor without suppression | at least 10 dB higher | 33.0 dB (large), 33.0 dB (small) | `make test` (rim_scene rim_suppress) |
+| Bridge: bursts left with a hole in their mask, with the default GAP and with GAP 0 | | 0 of 363 and 23 of 363, floor worst 0.03 dB and 15.6 dB (large); 0 of 338 and 2 of 338, 0.00 dB and 1.7 dB (small) | `make test` (rim_scene rim_bridge) |
+| Bridge: pairs of bursts just under and at GAP apart | joined and kept apart | 20 of 20 joined, 0 of 20 joined, both builds | `make test` (rim_scene rim_gap_pair) |
 | 1,000 back-to-back chirps at one vector a cycle | no vector lost, equal to the model | 510,812 vectors, none lost, bit-exact, both builds | `make test` (rim_scene rim_throughput) |
 | Large sequencer's ADC window and strobe driving the block, profile change on every chirp | equal to the model | bit-exact and on the ready rule at ADC_DIV 1, 2 and 3 (55,296, 34,560 and 27,648 vectors) | `make test` (rim_int_div1, rim_int_div2, rim_int_div3) |
-| Level lock after a step up of the signal with LEVEL_CARRY | ended by the STARVE rule | masked vectors per chirp 1,024, 23, then 0 (large) and 1,024, 22, then 0 (small) | `make test` (rim_scene rim_level_step) |
+| Level lock after a step up of the signal with LEVEL_CARRY | ended by the STARVE rule | masked vectors per chirp 1,024, 14, then 0 (large) and 1,024, 18, then 0 (small) | `make test` (rim_scene rim_level_step) |
 | RTL line and branch coverage | 90% each | 99.7% of 966 lines, 99.5% of 912 branches, all 36 cover points hit | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) | every one killed, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
-| Formal proofs at small sizes | proved | 2 of 2 proved by k-induction: the store's launch order, data, held count and drain bound at a 16-vector store, and at the top level (NUM_RX 2, DEPTH 16, DELAY 7, APPLY_GAP 32) nothing lost, duplicated or reordered, one output a cycle, the latency bound from the close and no vector processed with a replaced settings copy | `make formal` |
-| Routed timing at 600 MHz, large build | no negative slack | setup +274.1 ps (WC), +452.7 ps (BC); hold +42.7 ps (WC), +12.8 ps (BC) | `make pnr` |
-| Routed timing at 600 MHz, small build | no negative slack | setup +88.5 ps (WC), +385.1 ps (BC); hold +45.6 ps (WC), +14.3 ps (BC) | `make pnr` |
+| Formal proofs at small sizes | proved | 2 of 2 proved by k-induction: the store's launch order, data, held count and drain bound at a 16-vector store, and at the top level (NUM_RX 2, DEPTH 16, DELAY 7, APPLY_GAP 32) nothing lost, duplicated or reordered, one output a cycle, the latency bound from the close, no vector processed with a replaced settings copy and no bridge past a chirp's end | `make formal` |
+| Routed timing at 600 MHz, large build | no negative slack | setup +74.9 ps (WC), +348.6 ps (BC); hold +36.2 ps (WC), +11.5 ps (BC) | `make pnr` |
+| Routed timing at 600 MHz, small build | no negative slack | setup +214.8 ps (WC), +422.4 ps (BC); hold +41.4 ps (WC), +12.1 ps (BC) | `make pnr` |
 | Routing | every net routed, no DRC violation | all nets routed, 0 router DRC violations, both builds | `make pnr` |
 | Equivalence of the routed netlist | proved | equivalent, both builds | `make pnr` |
 | Gate-level runs | pass | smoke test and reset from X pass on the synthesized and routed netlists, both builds | `make pnr` |
-| Synthesis, large build | | 30,990 cells, 6,443 flops, 1 register-file macro, worst setup slack +57.1 ps | `make synth` |
-| Layout, large build | | 33,131 cells, 4,864 um2 of cells in an 11,612 um2 core | `make pnr` |
+| Synthesis, large build | | 32,011 cells, 6,497 flops, 1 register-file macro, worst setup slack +80.2 ps | `make synth` |
+| Layout, large build | | 34,314 cells, 4,957 um2 of cells in an 11,804 um2 core | `make pnr` |
 
 Every build of the three blocks is laid out whole from one `syn/config.mk`;
 the sequencer takes `syn/constraints.sdc`, the engine
@@ -304,7 +312,7 @@ hour.
 | Issue | Reason |
 |-------|--------|
 | The synthesis summaries show a negative worst setup slack for the large builds of the sequencer, -92.3 ps (TNS -3,458 ps) in the power sequencer's request times, and of the engine, -19.1 ps | The summary uses ideal clocks and fan-out wire estimates before repair, while synthesis sizes against its own layout estimate, and the figure moves between runs with the thread count (the sequencer's synthesis inside `make pnr` gives -46.6 ps on the same RTL, and the interference block's store records gave -26.2 ps in one run and +57.1 ps in the next). Two rounds of RTL fixes took the sequencer's worst path from -136 ps. Every routed build meets timing at both corners (`make pnr`). |
-| Hold margin at the fast corner is 12.8 ps to 14.7 ps in the six builds | Positive, but thin. |
+| Hold margin at the fast corner is 11.5 ps to 15.2 ps in the six builds | Positive, but thin. |
 | Chain alignment with 50 ps of asymmetry on every hop of an eight-device chain reaches 215.7 ps in 100 seeds, 34 ps under the target | 175 ps of it is the asymmetry part, which a round-trip measurement cannot see (interface specification, section 9.6). The rest is estimation noise, about 19 ps rms at device 7. |
 | ABORT on a master does not recall an FS symbol already scheduled for launch | Slaves then start that frame, so ABORT is given to every device of a chain. |
 | The gate-level runs are zero-delay, with one test each | No timing-annotated simulation is run. |
@@ -312,7 +320,10 @@ hour.
 | The engine's learning is stable only for LEAD a little above the PLL's pure delay (about 55 cycles in the model); LEAD 110 diverges with the 2 MHz loop | A property of the learning rule with the PLL model, documented in the engine's specification, section 10. The tests use settings inside the stable range. |
 | Five of the engine's mutants are excused as equivalent on proofs run once with eqy (`dv/mutants/equiv/prove`), which `make mutants` does not rerun | The proofs run from reset with SymbiYosys's PDR engine and take minutes each. Whether the team's equivalence checker can prove such RTL-to-RTL cases was not tried. Two further mutants, 6 and 10, are waived: both change a reset value that is loaded before it is read, but their proofs at the engine's top did not finish. |
 | An engine table access always takes at least 4 wait states | Within the specification's 2 to 16, because the request is registered before the RAM. |
-| The interference block's small build detects 99.65% (no tones) and 98.14% (with tones) of the strong burst samples, against 99% | Its two channels must both hit for a joint detection. A sweep of THR_MULT, PRE and POST with two votes found no set that meets the detection and false-masking targets of the small build together. |
-| The interference block's tone loss where bursts cover at most 5% of a chirp is 3.8 dB (large) and 2.9 dB (small) at worst, against 1.5 dB | Three attempts: bursts against the noise rms, bursts against the clean high-passed rms as the specification now states, and the present default settings (THR_MULT 31, PRE and POST 12), which met the floor and tone figures. The loss comes from the zeroed 40 dB leakage line spreading into weak low tones; a tone alone through the same mask and taper loses at most 2.5 dB. |
-| The interference block's false masking in the large build measures 0.083%, against 0.1% | Met, with a thin margin. The level estimate's error raises the two-vote rate by about half over the Gaussian figure of the specification's section 11. |
+| The interference block's tone loss where bursts cover at most 5% of a chirp is 4.9 dB (large) and 3.7 dB (small) at worst, against 1.5 dB | The 20 to 40 dB leakage line is zeroed with the masked samples and spreads into weak tones at low beat frequencies. Two attempts with the bridge: narrow windows lowered the mean loss from 0.8 to 0.54 dB and the loss of a tone alone from 2.5 to 1.7 dB (large), while the worst, which varies from 3.2 to 4.9 dB over six seeds, stayed; TAPER 32 lowered the worst to 3.3 dB on the list seed but raised the mean. A mask equal to each burst's own extent still loses 3.3 to 5.7 dB in a C model of the scene, so no setting meets the target with zeroing. The earlier default settings gave 3.8 dB (large) on the same seed. |
+| The interference block's small build meets its detection and false-masking targets with thin margins: 99.11% detection with tones and 0.086% false masking on its worst of ten seeds, and in rim_detect one burst channel of 1,920 with tones, 15 to 20 dB above the clean high-passed rms, has none of its strong samples masked | One vote of two channels with THR_MULT 44 is the only set found that meets both targets. With two votes no set did (98.33% with tones at 0.099% false masking at best). |
+| The small build's GAP of 40 joins separate bursts up to 40 vectors apart | Its detection with tones needs it (98.96% at GAP 24, 99.11% at 40, worst of ten seeds), beyond the longest hole of 19 vectors inside one burst. |
+| The rim_bridge test's check that GAP 0 leaves holes rests on 2 holed bursts in the small build | Its window of PRE + POST + 1 = 15 vectors closes most holes by itself, so another seed of the scene could leave none and fail the check with nothing wrong. |
+| The interference stream proof runs at DELAY 7, so it covers the bridge only for gaps up to 8 | A look-ahead of the full 63 vectors does not fit a proof at this size. The rim bench's bridge tests check GAP up to 63 at full size. |
+| The interference block's unit testbenches in `dv/rim_unit` are run by hand, not by a make target | They were run for this release (registers, detection, store, output and RAM wrapper, both builds); the top-level benches in `make test` check every unit through the ports. |
 | The register-file macro's pins are taken as ren_in and wen_in active high and wmask_in bits of one writing | The platform's Liberty file does not state the polarity and it ships no simulation model, so the model in `dv/models` follows that reading. |
