@@ -218,8 +218,7 @@ and four standard errors. Over 100 seeds the standard error is about
 A run listed in ``dv/tests/known_issues.list`` with its cause is reported as a
 known issue when it fails and is counted neither as passed nor as failed, by
 the regression and by the coverage target alike. A listed run that passes is
-reported so that its line can be removed. The five lines of chain_reset_mid
-are listed, because they fail in the Verilator coverage build (section 5.3).
+reported so that its line can be removed.
 
 3 Coverage
 ==========
@@ -301,9 +300,8 @@ csync_dup_echo.
 3.3 Results
 -----------
 
-The coverage of the current lists of the sequencer's three benches, 238 runs
-that pass and five chain_reset_mid lines that are known issues in this build
-(section 6.3), is given in the following table. Every cover point is hit.
+The coverage of the current lists of the sequencer's three benches, 243 runs
+that pass, is given in the following table. Every cover point is hit.
 
 .. table:: Line and branch coverage
 
@@ -1146,13 +1144,17 @@ All 39 random runs pass in the regression, as do the two runs of
 chain_reset_mid from X. They add about 125 s of simulation, about one minute
 of ``make test`` on two parallel jobs. Before the lists were chosen, every
 line of the six lists was also run once from a random start with its own seed
-(273 runs), and all passed. No design fault was found. The nine random runs
+(273 runs), and all passed. No design fault was found. The 13 random runs
 of the rim bench, added later, pass as well.
 
-In the coverage builds, every random run of the top, csync, rlc, rlc_conv and
-rlc_int benches passes with the whole model started random, as do chain2 and
-chain4. Every run of chain_reset_mid fails there, from a zero start as well as
-from a random one. The first ID read after the mid-round reset returns 0 on
-one or two devices, while the same runs pass in the regression. The cause,
-a race in the testbench or a fault that only Verilator's scheduling shows, has
-not been traced, so the five lines are known issues (section 2.4).
+In the coverage builds, every random run of the top, csync, chain, rlc,
+rlc_conv and rlc_int benches passes with the whole model started random.
+The runs of chain_reset_mid once failed there alone, where the first ID read
+after the mid-round reset returned 0 on one or two devices. The cause was
+the chain bench, not the RTL: Verilator keeps the device index that the
+bench's access task waits on in one copy for the four devices' concurrent
+configurations, so each could wake on another device's clock and take a
+stale result. The bench now waits on the whole clock vector and tests its
+own device's bit, and takes results and raises reset away from the sampling
+edge (review case C-5). Every line of the chain list gives the same results
+in both simulators.
