@@ -598,8 +598,9 @@ The tests are kept in four groups, one a file, as in the top-level bench
 -------------------
 
 The rim runs that cover the findings of the Flatworm-RCS Design Review,
-section 3, are listed in the following table. Findings IR-3 and IR-4 concern
-the figures of merit and are covered by the scene bench.
+sections 3 and 4, are listed in the following table. Findings IR-3, IR-4 and
+GR-1 to GR-3 concern the figures of merit and the default settings, and are
+covered by the scene bench (section 5.6).
 
 .. table:: Review findings and their tests
 
@@ -619,6 +620,15 @@ the figures of merit and are covered by the scene bench.
    IR-5    tag_errors                  Ready cycles, reports and TAG_ERROR of chirps
                                        closed by the next first after 0 to 200 idle
                                        cycles, and a chirp held until the next first
+   GR-4    gap_clean, gap_random       LEVEL read back after bursts whose holes lie
+                                       within max(POST, GAP) of a detection, with
+                                       GAP above POST, and the level of random
+                                       settings against the model
+   GR-5    gap_exact, gap_chirp_end,   Detections GAP and GAP + 1 apart, a bridge
+           gap_short_chirp,            ending at the chirp's last vector, a
+           gap_values                  detection on the next chirp's first vector,
+                                       chirps shorter than GAP, and GAP 0, 1,
+                                       PRE + POST + 1, PRE + POST + 2 and 63
    ======= =========================== ==============================================
 
 5.4 Cover Points
