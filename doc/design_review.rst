@@ -195,8 +195,9 @@ design. Its findings are listed in the following table.
          detection falls below 99%
    GR-4  POST 2, GAP 30. The samples in a burst's hole count   High     A vector is clean only when no detection lies  rim gap_clean, gap_random;
          as clean, raise the level, lengthen the hole and can           within the last max(POST, GAP) vectors of its  the model's hold-off
-         push it past GAP                                               chirp. A bridged sample is masked for the
-                                                                        output, the mask bit and the report only
+         push it past GAP                                               chirp. A bridged sample is masked, but it is
+                                                                        no detection, so the level sees only the
+                                                                        hold-off
    GR-5  GAP 63 with detections at 100 and 164. Whether 101    Medium   Sample n is bridged when detections at         rim gap_exact, gap_chirp_end,
          to 163 are bridged was ambiguous                               j1 < n < j2 of its chirp have j2 - j1 <= GAP   gap_short_chirp, gap_values
    ===== ===================================================== ======== ============================================== ===============================

@@ -64,7 +64,7 @@ typedef struct {
 } reset_row_t;
 
 static const reset_row_t reset_table[] = {
-  /* NUM_RX   MODE  CH_EN  DETECT  LEVEL_CTRL  LEVEL_INIT  THR_MULT  THR_FLOOR  CLIP  MASK       HEAVY_LIMIT */
+  /* NUM_RX   MODE  CH_EN  DETECT  LEVEL_CTRL  LEVEL_INIT  THR_MULT  THR_FLOOR  CLIP  MASK        HEAVY_LIMIT */
   { 4,      { 0,    0xF,   0x221,  0x108,      0x3FFFF,    30,       8,         0,    0x14080303, 64 } },
   { 2,      { 0,    0x3,   0x211,  0x108,      0x3FFFF,    44,       8,         0,    0x28080707, 64 } },
 };
