@@ -234,6 +234,10 @@ with the uncovered points in ``build/coverage/uncovered.txt`` and annotated
 sources in ``build/coverage/annotated``. A run that fails or does not build
 fails the target, unless it is a known issue (section 2.4). Every run, each of
 the two targets and each cover point counts as one check in the closing line.
+The three blocks are measured side by side. The benches whose runs are short,
+csync and rim, are compiled without optimization, because the C++ compiler
+takes about six times as long over the rim bench's largest test group at -O1,
+while their runs take only seconds either way.
 
 Only files under ``rtl/`` are counted, one unit per file prefix (``fw_cfg*``
 is the configuration unit, ``rtl/lib`` the wrappers). Code between
