@@ -290,7 +290,7 @@ settings of section 11.
 | 1,000 back-to-back chirps at one vector a cycle | no vector lost, equal to the model | 510,812 vectors, none lost, bit-exact, both builds | `make test` (rim_scene rim_throughput) |
 | Large sequencer's ADC window and strobe driving the block, profile change on every chirp | equal to the model | bit-exact and on the ready rule at ADC_DIV 1, 2 and 3 (55,296, 34,560 and 27,648 vectors) | `make test` (rim_int_div1, rim_int_div2, rim_int_div3) |
 | Level lock after a step up of the signal with LEVEL_CARRY | ended by the STARVE rule | masked vectors per chirp 1,024, 14, then 0 (large) and 1,024, 18, then 0 (small) | `make test` (rim_scene rim_level_step) |
-| RTL line and branch coverage | 90% each | 99.7% of 966 lines, 99.5% of 912 branches, all 36 cover points hit | `make coverage` |
+| RTL line and branch coverage | 90% each | 99.7% of 1,000 lines, 99.5% of 949 branches, all 53 cover points hit | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) | every one killed, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
 | Formal proofs at small sizes | proved | 2 of 2 proved by k-induction: the store's launch order, data, held count and drain bound at a 16-vector store, and at the top level (NUM_RX 2, DEPTH 16, DELAY 7, APPLY_GAP 32) nothing lost, duplicated or reordered, one output a cycle, the latency bound from the close, no vector processed with a replaced settings copy and no bridge past a chirp's end | `make formal` |
 | Routed timing at 600 MHz, large build | no negative slack | setup +74.9 ps (WC), +348.6 ps (BC); hold +36.2 ps (WC), +11.5 ps (BC) | `make pnr` |
