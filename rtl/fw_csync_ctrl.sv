@@ -152,7 +152,7 @@ module fw_csync_ctrl
   assign o_forward.valid  = forward_valid_r;
   assign o_forward.target = forward_target_r;
   assign o_forward.code   = forward_code_r;
-  assign o_forward.width  = 3'(WIDTH_ROUND);
+  assign o_forward.width  = LAUNCH_WIDTH_W'(WIDTH_ROUND);
 
   logic unused_bits;
 

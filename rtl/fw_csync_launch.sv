@@ -21,16 +21,16 @@ module fw_csync_launch
   // Armed requests
   // ==========================================================================
 
-  logic               forward_armed_r;
-  logic [CYCLE_W-1:0] forward_target_r;
-  logic [ CODE_W-1:0] forward_code_r;
-  logic [        2:0] forward_width_r;
-  logic               round_armed_r;
-  logic [CYCLE_W-1:0] round_target_r;
-  logic [ CODE_W-1:0] round_code_r;
-  logic [        2:0] round_width_r;
-  logic               fire_forward;
-  logic               fire_round;
+  logic                      forward_armed_r;
+  logic [       CYCLE_W-1:0] forward_target_r;
+  logic [        CODE_W-1:0] forward_code_r;
+  logic [LAUNCH_WIDTH_W-1:0] forward_width_r;
+  logic                      round_armed_r;
+  logic [       CYCLE_W-1:0] round_target_r;
+  logic [        CODE_W-1:0] round_code_r;
+  logic [LAUNCH_WIDTH_W-1:0] round_width_r;
+  logic                      fire_forward;
+  logic                      fire_round;
 
   assign fire_forward = forward_armed_r && (i_now == forward_target_r);
   assign fire_round   = round_armed_r && (i_now == round_target_r) && !i_round_cancel;
@@ -74,9 +74,9 @@ module fw_csync_launch
   // Pulse generation
   // ==========================================================================
 
-  logic              level_r;
-  logic [CODE_W-1:0] code_r;
-  logic [       2:0] remain_r;
+  logic                      level_r;
+  logic [        CODE_W-1:0] code_r;
+  logic [LAUNCH_WIDTH_W-1:0] remain_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -29,6 +29,7 @@ package fw_csync_pkg;
   localparam int WIDTH_FS = 6;
   localparam int WIDTH_TOL = 256;
   localparam int PULSE_W = 14;
+  localparam int LAUNCH_WIDTH_W = $clog2(WIDTH_FS + 1);
 
   // ==========================================================================
   // Round timing, relative to the round reference instant
@@ -67,11 +68,13 @@ package fw_csync_pkg;
   // Symbols
   // ==========================================================================
 
-  typedef enum logic [1:0] {
-    SYM_PROBE = 2'd0,
-    SYM_ROUND = 2'd1,
-    SYM_FS    = 2'd2,
-    SYM_BAD   = 2'd3
+  localparam int SYM_W = 2;
+
+  typedef enum logic [SYM_W-1:0] {
+    SYM_PROBE = SYM_W'(0),
+    SYM_ROUND = SYM_W'(1),
+    SYM_FS    = SYM_W'(2),
+    SYM_BAD   = SYM_W'(3)
   } sym_e;
 
   typedef struct packed {
@@ -85,7 +88,7 @@ package fw_csync_pkg;
     logic                      valid;
     logic [CYCLE_W-1:0]        target;
     logic [fw_pkg::CODE_W-1:0] code;
-    logic [2:0]                width;
+    logic [LAUNCH_WIDTH_W-1:0] width;
   } launch_t;
 
   // ==========================================================================
