@@ -31,6 +31,9 @@ module fw_csync_fs
 
   localparam int MASTER_FORWARD = FS_GUARD + HOP_CYCLES - LAUNCH_LEAD;
   localparam int SLAVE_FORWARD = HOP_CYCLES - LAUNCH_LEAD;
+  localparam int HOP_SHIFT = $clog2(HOP_CYCLES);
+  localparam int PHI_SUM_W = PHI_W + 1;
+  localparam int ROUNDED_W = CODE_W + 1;
 
   logic is_slave;
   logic is_master;
@@ -47,24 +50,23 @@ module fw_csync_fs
   // one. A fraction that rounds to 64/64 moves the strobe one cycle later
   // with code 0. The offset is kept one cycle short of the start instant,
   // because the strobe flop is set from the compare a cycle earlier.
-  logic [        6:0] phi_half_up;
-  logic               phi_tie;
-  logic [        6:0] rounded_phi;
-  logic [CYCLE_W-1:0] start_offset_r;
-  logic [ CODE_W-1:0] start_code_r;
+  logic [ROUNDED_W-1:0] phi_half_up;
+  logic                 phi_tie;
+  logic [ROUNDED_W-1:0] rounded_phi;
+  logic [  CYCLE_W-1:0] start_offset_r;
+  logic [   CODE_W-1:0] start_code_r;
 
-  assign phi_half_up = 7'((10'(i_phi) + 10'd4) >> 3);
-  assign phi_tie     = (i_phi[2:0] == 3'd4);
-  assign rounded_phi = {phi_half_up[6:1], phi_half_up[0] && !phi_tie};
+  assign phi_half_up = ROUNDED_W'((PHI_SUM_W'(i_phi) + PHI_SUM_W'(4)) >> TAP_SHIFT);
+  assign phi_tie     = (i_phi[TAP_SHIFT-1:0] == TAP_SHIFT'(4));
+  assign rounded_phi = {phi_half_up[ROUNDED_W-1:1], phi_half_up[0] && !phi_tie};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       start_offset_r <= '0;
       start_code_r   <= '0;
     end else begin
-      start_offset_r <= CYCLE_W'(i_cfg.fs_latency) - (CYCLE_W'(i_cfg.position) << $clog2(
-          HOP_CYCLES
-      )) + CYCLE_W'(rounded_phi[6]) - 1'b1;
+      start_offset_r <= CYCLE_W'(i_cfg.fs_latency) - (CYCLE_W'(i_cfg.position) << HOP_SHIFT)
+                        + CYCLE_W'(rounded_phi[ROUNDED_W-1]) - 1'b1;
       start_code_r <= rounded_phi[CODE_W-1:0];
     end
   end
@@ -222,7 +224,7 @@ module fw_csync_fs
   assign o_forward.valid  = forward_valid_r;
   assign o_forward.target = forward_target_r;
   assign o_forward.code   = forward_code_r;
-  assign o_forward.width  = 3'(WIDTH_FS);
+  assign o_forward.width  = LAUNCH_WIDTH_W'(WIDTH_FS);
 
   logic unused_bits;
 
@@ -242,7 +244,7 @@ module fw_csync_fs
   else $error("fw_csync_fs: strobe without a notice");
 
   a_code_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rounded_phi <= 7'd64)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rounded_phi <= ROUNDED_W'(64))
   else $error("fw_csync_fs: start code out of range");
 
   a_lead_ahead :

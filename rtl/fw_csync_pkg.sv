@@ -14,6 +14,7 @@ package fw_csync_pkg;
   localparam int CYCLE_W = 20;
   localparam int FRAC_W = 9;
   localparam int LTIME_W = CYCLE_W + FRAC_W;
+  localparam int TAP_SHIFT = FRAC_W - fw_pkg::CODE_W;
 
   // ==========================================================================
   // PHY and link constants
