@@ -35,8 +35,10 @@ for define in ${EQUIV_DEFINES:-}; do
   define_args+=(-D "$define")
 done
 
-gatesyn ref --top "$EQUIV_TOP" "${lib_args[@]}" "${define_args[@]}" "${param_args[@]}" \
-  --findings "$work/in/findings.txt" -o "$work/in/ref.v" -f "$EQUIV_FILE_LIST"
+# EQUIV_ROOT is the folder that the file list is relative to, which for an
+# earlier revision of the RTL is a copy outside the work tree
+(cd "${EQUIV_ROOT:-.}" && gatesyn ref --top "$EQUIV_TOP" "${lib_args[@]}" "${define_args[@]}" \
+  "${param_args[@]}" --findings "$work/in/findings.txt" -o "$work/in/ref.v" -f "$EQUIV_FILE_LIST")
 
 # eqcheck refuses inputs in its working folder and paths through links
 cp "$EQUIV_NETLIST" "$work/in/netlist.v"
@@ -46,7 +48,11 @@ cp "$EQUIV_NETLIST" "$work/in/netlist.v"
 # ============================================================================
 
 quoted_libs=$(printf "'%s', " $EQUIV_LIBS)
-# The stages of synthesis guide the search, so they are written below in/
+# The stages of synthesis guide the search, so they are written below in/.
+# EQUIV_STAGES names them where they were written for another check.
+if [ -n "${EQUIV_STAGES:-}" ] && [ ! -d "$work/in/stages" ]; then
+  cp -r "$EQUIV_STAGES" "$work/in/stages"
+fi
 hints=""
 if [ -d "$work/in/stages" ]; then
   hints="hints: ['in/stages']"

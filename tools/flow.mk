@@ -96,11 +96,15 @@ LAYOUT_CMD      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # Equivalence
 # ============================================================================
 
-# Twenty minutes is far above the half minute that each build takes
-EQUIV_CMD       = EQUIV_DIR=$(PNR_DIR)/equiv \
+# $(1) work folder, $(2) netlist, $(3) folder that the RTL file list is
+# relative to, $(4) stages of synthesis written for another check. Twenty
+# minutes is far above the half minute that each build takes.
+EQUIV_RUN       = EQUIV_DIR=$(1) \
                   EQUIV_TOP=$(TOP) \
                   EQUIV_FILE_LIST=$(RTL_F) \
-                  EQUIV_NETLIST=$(LAYOUT_RESULTS)/6_final.v \
+                  EQUIV_ROOT=$(3) \
+                  EQUIV_STAGES=$(4) \
+                  EQUIV_NETLIST=$(2) \
                   EQUIV_LIBS="$(SYNTH_LIBS)" \
                   EQUIV_DEFINES="$(SYNTH_DEFINES)" \
                   EQUIV_PARAMS="$(PARAMS_$(PNR_BUILD))" \
@@ -108,6 +112,9 @@ EQUIV_CMD       = EQUIV_DIR=$(PNR_DIR)/equiv \
                   EQUIV_WALL=1200 \
                   EQUIV_THREADS=$(PNR_CORES) \
                   tools/equiv.sh
+
+# The routed netlist against the RTL
+EQUIV_CMD       = $(call EQUIV_RUN,$(PNR_DIR)/equiv,$(LAYOUT_RESULTS)/6_final.v,.,)
 
 # ============================================================================
 # Gate-level simulation
