@@ -90,9 +90,9 @@ module fw_csync
       qcyc_r   <= '0;
       qcode_r  <= '0;
     end else begin
-      offset_r <= $signed({6'b0, phi_used, 1'b0}) - $signed({1'b0, delay[OFFSET_W-2:0]});
-      qcyc_r   <= QCYC_W'(rounded_offset >>> 10);
-      qcode_r  <= rounded_offset[9:4];
+      offset_r <= $signed(OFFSET_W'({phi_used, 1'b0})) - $signed({1'b0, delay[OFFSET_W-2:0]});
+      qcyc_r   <= QCYC_W'(rounded_offset >>> OFFSET_FRAC_W);
+      qcode_r  <= rounded_offset[OFFSET_FRAC_W-1:OFFSET_TAP_SHIFT];
     end
   end
 

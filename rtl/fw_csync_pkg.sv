@@ -55,6 +55,8 @@ package fw_csync_pkg;
   localparam int SUM_W = 24;
   localparam int MEAN_SHIFT = 7;
   localparam int OFFSET_W = 16;
+  localparam int OFFSET_FRAC_W = FRAC_W + 1;
+  localparam int OFFSET_TAP_SHIFT = OFFSET_FRAC_W - fw_pkg::CODE_W;
   localparam int QCYC_W = 6;
 
   // ==========================================================================
