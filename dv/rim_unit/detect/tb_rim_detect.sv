@@ -14,6 +14,7 @@ module tb_rim_detect #(
 
   localparam int HALF_PERIOD = 833;
   localparam int DATA_W      = NUM_RX * RIM_SMP_W;
+  localparam int MAX_CYCLES  = 2 * NUM_CYCLES;
   localparam int MAX_ERRORS  = 20;
   localparam int NONE        = -1000000;
 
@@ -104,7 +105,13 @@ module tb_rim_detect #(
   int              ref_seen;
   int              ref_pos;
 
+  string           test_name;
+  int              seed;
+  int unsigned     settings_seed;
+  logic            settings_seeded;
+  int              cycle;
   int              errors;
+  string           first_error;
   int              vectors;
   int              seen_vectors;
   int              detections;
@@ -115,9 +122,19 @@ module tb_rim_detect #(
   int              held_by_gap;
 
   function automatic void fail(input string reason);
+    if (errors == 0) first_error = reason;
     errors++;
     if (errors <= MAX_ERRORS) $display("ERROR %0t: %s", $time, reason);
   endfunction
+
+  task automatic finish_test();
+    if (errors == 0) begin
+      $display("RESULT PASS %s seed=%0d", test_name, seed);
+      $finish;
+    end
+    $display("RESULT FAIL %s seed=%0d %s", test_name, seed, first_error);
+    $fatal(1, "%s failed with %0d errors", test_name, errors);
+  endtask
 
   function automatic void ref_reset();
     ref_copy[0]  = rim_settings_reset(NUM_RX);
@@ -363,6 +380,15 @@ module tb_rim_detect #(
   initial clk = 1'b0;
   always #(HALF_PERIOD) clk = ~clk;
 
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == MAX_CYCLES) begin
+      fail($sformatf("watchdog after %0d cycles", cycle));
+      finish_test();
+    end
+  end
+
   always @(posedge clk) begin
     logic            accept;
     logic            take_now;
@@ -446,8 +472,13 @@ module tb_rim_detect #(
     end
   end
 
-  // PENDING as the register unit keeps it
+  // PENDING as the register unit keeps it. This process draws its settings
+  // from its own generator, seeded once from the test's seed.
   always @(posedge clk) begin
+    if (!settings_seeded) begin
+      process::self().srandom(settings_seed);
+      settings_seeded = 1'b1;
+    end
     if (!rst_n) begin
       pending <= 1'b0;
       shadow  <= rim_settings_reset(NUM_RX);
@@ -460,6 +491,7 @@ module tb_rim_detect #(
   end
 
   initial begin
+    cycle         = 0;
     errors        = 0;
     vectors       = 0;
     seen_vectors  = 0;
@@ -480,6 +512,16 @@ module tb_rim_detect #(
     smp_first     = 1'b0;
     smp_last      = 1'b0;
     smp_data      = '0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "detect";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    settings_seed   = $urandom;
+    settings_seeded = 1'b0;
+    $display("TEST %s seed=%0d NUM_RX=%0d", test_name, seed, NUM_RX);
+    if (test_name != "detect") begin
+      fail($sformatf("unknown test %s", test_name));
+      finish_test();
+    end
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -509,11 +551,7 @@ module tb_rim_detect #(
     if (takes < 10) fail("too few settings changes");
     if (starves < 3) fail("too few starved channels");
     if (held_by_gap < 100) fail("too few vectors held off by GAP alone");
-    if (errors == 0) begin
-      $display("RESULT PASS rim_detect");
-      $finish;
-    end
-    $fatal(1, "rim_detect failed with %0d errors", errors);
+    finish_test();
   end
 
 endmodule

@@ -14,6 +14,7 @@ module tb_ram_2p #(
   localparam int HALF_PERIOD = 833;
   localparam int ADDR_W      = $clog2(DEPTH);
   localparam int NUM_CYCLES  = 20000;
+  localparam int MAX_CYCLES  = 2 * NUM_CYCLES;
   localparam int MAX_ERRORS  = 20;
 
   // ==========================================================================
@@ -53,19 +54,42 @@ module tb_ram_2p #(
   logic [WIDTH-1:0] held_value;
   logic             held_known;
 
-  int errors;
-  int reads;
+  string test_name;
+  int    seed;
+  int    cycle;
+  int    errors;
+  string first_error;
+  int    reads;
 
   function automatic void fail(input string reason);
+    if (errors == 0) first_error = reason;
     errors++;
     if (errors <= MAX_ERRORS) $display("ERROR %0t: %s", $time, reason);
   endfunction
+
+  task automatic finish_test();
+    if (errors == 0) begin
+      $display("RESULT PASS %s seed=%0d", test_name, seed);
+      $finish;
+    end
+    $display("RESULT FAIL %s seed=%0d %s", test_name, seed, first_error);
+    $fatal(1, "%s failed with %0d errors", test_name, errors);
+  endtask
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;
     for (int b = 0; b < WIDTH; b += 32) word[b+:32] = $urandom;
     return word;
   endfunction
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == MAX_CYCLES) begin
+      fail($sformatf("watchdog after %0d cycles", cycle));
+      finish_test();
+    end
+  end
 
   // ==========================================================================
   // Stimulus
@@ -75,6 +99,7 @@ module tb_ram_2p #(
   always #(HALF_PERIOD) clk = ~clk;
 
   initial begin
+    cycle      = 0;
     errors     = 0;
     reads      = 0;
     we         = 1'b0;
@@ -85,8 +110,16 @@ module tb_ram_2p #(
     read_due   = 1'b0;
     held_known = 1'b0;
     for (int a = 0; a < DEPTH; a++) written[a] = 1'b0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "ram";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    $display("TEST %s seed=%0d DEPTH=%0d WIDTH=%0d", test_name, seed, DEPTH, WIDTH);
+    if (test_name != "ram") begin
+      fail($sformatf("unknown test %s", test_name));
+      finish_test();
+    end
 
-    for (int cycle = 0; cycle < NUM_CYCLES; cycle++) begin
+    for (int n = 0; n < NUM_CYCLES; n++) begin
       @(negedge clk);
 
       // Data of the read issued in the cycle before, or the held word
@@ -119,11 +152,7 @@ module tb_ram_2p #(
 
     $display("checked %0d reads", reads);
     if (reads < NUM_CYCLES / 4) fail("too few reads of written words");
-    if (errors == 0) begin
-      $display("RESULT PASS ram_2p");
-      $finish;
-    end
-    $fatal(1, "ram_2p failed with %0d errors", errors);
+    finish_test();
   end
 
 endmodule

@@ -14,6 +14,7 @@ module tb_rim_out
 
   localparam int    HALF_PERIOD = 833;
   localparam int    NUM_VECTORS = 20000;
+  localparam int    MAX_CYCLES  = 3 * NUM_VECTORS;
   localparam int    MAX_ERRORS  = 20;
   localparam int    DATA_W      = NUM_RX * RIM_SMP_W;
   localparam real   PI          = 3.14159265358979323846;
@@ -79,14 +80,27 @@ module tb_rim_out
   // Reference
   // ==========================================================================
 
-  int errors;
-  int checked;
-  int tapered;
+  string test_name;
+  int    seed;
+  int    errors;
+  string first_error;
+  int    checked;
+  int    tapered;
 
   function automatic void fail(input string reason);
+    if (errors == 0) first_error = reason;
     errors++;
     if (errors <= MAX_ERRORS) $display("ERROR %0t: %s", $time, reason);
   endfunction
+
+  task automatic finish_test();
+    if (errors == 0) begin
+      $display("RESULT PASS %s seed=%0d", test_name, seed);
+      $finish;
+    end
+    $display("RESULT FAIL %s seed=%0d %s", test_name, seed, first_error);
+    $fatal(1, "%s failed with %0d errors", test_name, errors);
+  endtask
 
   // Weight from the formula, independent of the generated table
   function automatic longint weight_of(input int taper, input int d);
@@ -105,7 +119,14 @@ module tb_rim_out
   expect_t expected[$];
   longint  cycle;
 
-  always @(posedge clk) cycle <= cycle + 1;
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == MAX_CYCLES) begin
+      fail($sformatf("watchdog after %0d cycles", cycle));
+      finish_test();
+    end
+  end
 
   // ==========================================================================
   // Stimulus
@@ -221,16 +242,24 @@ module tb_rim_out
   endtask
 
   initial begin
-    errors  = 0;
-    cycle   = 0;
-    checked = 0;
-    tapered = 0;
-    rst_n   = 1'b0;
-    active  = {rim_settings_reset(NUM_RX), rim_settings_reset(NUM_RX)};
-    info    = '0;
-    mask    = '0;
-    distance    = '0;
-    rd_data = '0;
+    errors   = 0;
+    cycle    = 0;
+    checked  = 0;
+    tapered  = 0;
+    rst_n    = 1'b0;
+    active   = {rim_settings_reset(NUM_RX), rim_settings_reset(NUM_RX)};
+    info     = '0;
+    mask     = '0;
+    distance = '0;
+    rd_data  = '0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "out";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    $display("TEST %s seed=%0d NUM_RX=%0d", test_name, seed, NUM_RX);
+    if (test_name != "out") begin
+      fail($sformatf("unknown test %s", test_name));
+      finish_test();
+    end
 
     repeat (4) @(negedge clk);
     if ({smp_valid, smp_data, smp_mask, rpt_valid, rpt_masked, rpt_bursts} !== '0) begin
@@ -267,11 +296,7 @@ module tb_rim_out
 
     if (expected.size() != 0) fail($sformatf("%0d vectors never left", expected.size()));
     $display("checked %0d vectors, %0d tapered samples", checked, tapered);
-    if (errors == 0) begin
-      $display("RESULT PASS rim_out");
-      $finish;
-    end
-    $fatal(1, "rim_out failed with %0d errors", errors);
+    finish_test();
   end
 
 endmodule

@@ -7,7 +7,9 @@ module tb_rim_regs #(
 );
   import fw_rim_pkg::*;
 
-  localparam logic [RIM_MAX_RX-1:0] BUILD_CH = RIM_MAX_RX'((1 << NUM_RX) - 1);
+  localparam logic [RIM_MAX_RX-1:0] BUILD_CH   = RIM_MAX_RX'((1 << NUM_RX) - 1);
+  localparam int                    MAX_CYCLES = 10000;
+  localparam int                    MAX_ERRORS = 20;
 
   // The register header, to check its reset values and MASK fields
   import "DPI-C" function int unsigned tb_rim_header_reset(input int unsigned addr,
@@ -40,12 +42,41 @@ module tb_rim_regs #(
   logic                               rpt_heavy;
   logic                               rpt_tag_error;
   logic [NUM_RX-1:0][RIM_LEVEL_W-1:0] level;
+  string                              test_name;
+  int                                 seed;
   int                                 errors = 0;
+  string                              first_error;
   int                                 cycle  = 0;
 
   always #1 clk = !clk;
 
-  always @(posedge clk) cycle <= cycle + 1;
+  // ==========================================================================
+  // Run control
+  // ==========================================================================
+
+  function automatic void fail(input string reason);
+    if (errors == 0) first_error = reason;
+    errors++;
+    if (errors <= MAX_ERRORS) $display("ERROR %0t: %s", $time, reason);
+  endfunction
+
+  task automatic finish_test();
+    if (errors == 0) begin
+      $display("RESULT PASS %s seed=%0d", test_name, seed);
+      $finish;
+    end
+    $display("RESULT FAIL %s seed=%0d %s", test_name, seed, first_error);
+    $fatal(1, "%s failed with %0d errors", test_name, errors);
+  endtask
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == MAX_CYCLES) begin
+      fail($sformatf("watchdog after %0d cycles", cycle));
+      finish_test();
+    end
+  end
 
   fw_rim_regs #(
     .NUM_RX(NUM_RX)
@@ -101,8 +132,7 @@ module tb_rim_regs #(
     rdata = prdata;
     err   = pslverr;
     if (waits != 2) begin
-      $error("access %h: %0d wait states", addr, waits);
-      errors++;
+      fail($sformatf("access %h: %0d wait states", addr, waits));
     end
     psel    <= 1'b0;
     penable <= 1'b0;
@@ -114,8 +144,8 @@ module tb_rim_regs #(
     logic        err;
     access(1'b0, addr, '0, 4'h0, data, err);
     if ((data !== expect_data) || (err !== expect_err)) begin
-      $error("read %h: %h err %b, expected %h err %b", addr, data, err, expect_data, expect_err);
-      errors++;
+      fail($sformatf("read %h: %h err %b, expected %h err %b", addr, data, err, expect_data,
+                     expect_err));
     end
   endtask
 
@@ -125,8 +155,7 @@ module tb_rim_regs #(
     logic        err;
     access(1'b1, addr, wdata, strb, data, err);
     if ((data !== '0) || (err !== expect_err)) begin
-      $error("write %h: data %h err %b, expected err %b", addr, data, err, expect_err);
-      errors++;
+      fail($sformatf("write %h: data %h err %b, expected err %b", addr, data, err, expect_err));
     end
   endtask
 
@@ -194,9 +223,8 @@ module tb_rim_regs #(
     logic [31:0] word;
     word = settings_word(addr, s);
     if (tb_rim_header_reset(32'(addr), NUM_RX) != word) begin
-      $error("register %h: header reset %h, package %h", addr,
-             tb_rim_header_reset(32'(addr), NUM_RX), word);
-      errors++;
+      fail($sformatf("register %h: header reset %h, package %h", addr,
+                     tb_rim_header_reset(32'(addr), NUM_RX), word));
     end
     rd(addr, word);
   endtask
@@ -207,16 +235,15 @@ module tb_rim_regs #(
     word = mask_word(pre, post, taper, gap);
     if (tb_rim_header_mask(pre, post, taper, gap) != word
         || tb_rim_header_gap(word) != 32'(gap)) begin
-      $error("MASK %h: header packs %h", word, tb_rim_header_mask(pre, post, taper, gap));
-      errors++;
+      fail($sformatf("MASK %h: header packs %h", word,
+                     tb_rim_header_mask(pre, post, taper, gap)));
     end
     wr(RIM_REG_MASK, word | 32'hC0C0_00C0);
     rd(RIM_REG_MASK, word);
     if ((shadow.pre != RIM_PRE_W'(pre)) || (shadow.post != RIM_POST_W'(post))
         || (shadow.taper != RIM_TAPER_W'(taper)) || (shadow.gap != RIM_GAP_W'(gap))) begin
-      $error("shadow MASK fields %0d %0d %0d %0d, expected %0d %0d %0d %0d", shadow.pre,
-             shadow.post, shadow.taper, shadow.gap, pre, post, taper, gap);
-      errors++;
+      fail($sformatf("shadow MASK fields %0d %0d %0d %0d, expected %0d %0d %0d %0d", shadow.pre,
+                     shadow.post, shadow.taper, shadow.gap, pre, post, taper, gap));
     end
   endtask
 
@@ -242,6 +269,13 @@ module tb_rim_regs #(
     rpt_heavy     = 1'b0;
     rpt_tag_error = 1'b0;
     for (int c = 0; c < NUM_RX; c++) level[c] = 18'(c * 1000 + 5);
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "regs";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    $display("TEST %s seed=%0d NUM_RX=%0d", test_name, seed, NUM_RX);
+    if (test_name != "regs") begin
+      fail($sformatf("unknown test %s", test_name));
+      finish_test();
+    end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -250,12 +284,10 @@ module tb_rim_regs #(
     reset_settings.ch_en = BUILD_CH;
     rd(RIM_REG_ID, 32'h52490101);
     if (tb_rim_header_reset(32'(RIM_REG_ID), NUM_RX) != 32'h52490101) begin
-      $error("header ID reset %h", tb_rim_header_reset(32'(RIM_REG_ID), NUM_RX));
-      errors++;
+      fail($sformatf("header ID reset %h", tb_rim_header_reset(32'(RIM_REG_ID), NUM_RX)));
     end
     if (tb_rim_header_reset(32'(RIM_REG_LEVEL), NUM_RX) != 32'(RIM_LEVEL_RESET)) begin
-      $error("header LEVEL reset %h", tb_rim_header_reset(32'(RIM_REG_LEVEL), NUM_RX));
-      errors++;
+      fail($sformatf("header LEVEL reset %h", tb_rim_header_reset(32'(RIM_REG_LEVEL), NUM_RX)));
     end
     rd(RIM_REG_BUILD, 32'(NUM_RX));
     rd_reset(RIM_REG_MODE, reset_settings);
@@ -275,8 +307,7 @@ module tb_rim_regs #(
       rd(RIM_REG_LEVEL + 12'(4 * c), (c < NUM_RX) ? 32'(level[c]) : '0);
     end
     if (shadow != reset_settings) begin
-      $error("shadow not at reset");
-      errors++;
+      fail("shadow not at reset");
     end
 
     // Refusals
@@ -317,8 +348,7 @@ module tb_rim_regs #(
     if ((shadow.mode != RIM_MODE_SUPPRESS) || shadow.diff2 || (shadow.votes != 7)
         || shadow.joint || (shadow.taper != 32) || (shadow.pre != 63) || (shadow.post != 63)
         || (shadow.gap != 42)) begin
-      $error("shadow fields wrong");
-      errors++;
+      fail("shadow fields wrong");
     end
 
     // APPLY, refusal while pending, take
@@ -332,8 +362,7 @@ module tb_rim_regs #(
     rd(RIM_REG_THR_MULT, 32'(reset_settings.thr_mult));
     rd(RIM_REG_MASK, 32'h2A203F3F);
     if (shadow.gap != 42) begin
-      $error("committed GAP %0d changed while pending", shadow.gap);
-      errors++;
+      fail($sformatf("committed GAP %0d changed while pending", shadow.gap));
     end
     take <= 1'b1;
     @(posedge clk);
@@ -352,8 +381,7 @@ module tb_rim_regs #(
     @(posedge clk);
     take <= 1'b0;
     if (shadow.gap != 5) begin
-      $error("committed GAP %0d, expected 5", shadow.gap);
-      errors++;
+      fail($sformatf("committed GAP %0d, expected 5", shadow.gap));
     end
     rd(RIM_REG_STATUS, 32'h12);
     mask_round_trip(63, 63, 32, 6);
@@ -370,14 +398,12 @@ module tb_rim_regs #(
     rd(RIM_REG_MASKED_CNT, 100);
     rd(RIM_REG_IRQ_STATUS, 3);
     if (!irq) begin
-      $error("interrupt low");
-      errors++;
+      fail("interrupt low");
     end
     wr(RIM_REG_IRQ_STATUS, 3);
     rd(RIM_REG_IRQ_STATUS, 0);
     if (irq) begin
-      $error("interrupt high");
-      errors++;
+      fail("interrupt high");
     end
     report(0, 0, 1'b0, 1'b1);
     rd(RIM_REG_RPT_FLAGS, 32'h8000_0002);
@@ -423,9 +449,8 @@ module tb_rim_regs #(
     report(0, 0, 1'b0, 1'b0);
     rd(RIM_REG_CHIRP_CNT, 32'hFFFF_FFFF);
 
-    if (errors == 0) $display("PASS tb_rim_regs");
-    else $error("FAIL tb_rim_regs: %0d errors", errors);
-    $finish;
+    $display("ran %0d cycles", cycle);
+    finish_test();
   end
 
 endmodule

@@ -176,7 +176,8 @@ module tb_rim_store;
       end
     end
     if (t + 400 > MAX_CYC || num_vec > MAX_VEC) begin
-      $fatal(1, "tb_rim_store: plan too long");
+      note_error("plan too long");
+      finish_test();
     end
     for (int k = 0; k < MAX_CYC; k++) begin
       cycle_vec[k] = -1;
@@ -322,8 +323,11 @@ module tb_rim_store;
   // Clock, drive and capture
   // ==========================================================================
 
+  string            test_name;
+  int               seed;
   int               cyc;
   int               errors;
+  string            first_error;
   int               launches;
   int               results;
   int               expect_launch;
@@ -366,13 +370,33 @@ module tb_rim_store;
     end
   end
 
-  task automatic fail(input string what, input int v);
+  function automatic void note_error(input string reason);
+    if (errors == 0) first_error = reason;
     errors++;
-    if (errors <= 20) begin
-      $display("tb_rim_store: cycle %0d vector %0d (chirp %0d pos %0d len %0d): %s", cyc, v,
-               vec_chirp[v], vec_pos[v], chirp_len[vec_chirp[v]], what);
-    end
+    if (errors <= 20) $display("ERROR %0t: %s", $time, reason);
+  endfunction
+
+  task automatic fail(input string what, input int v);
+    note_error($sformatf("cycle %0d vector %0d (chirp %0d pos %0d len %0d): %s", cyc, v,
+                         vec_chirp[v], vec_pos[v], chirp_len[vec_chirp[v]], what));
   endtask
+
+  task automatic finish_test();
+    if (errors == 0) begin
+      $display("RESULT PASS %s seed=%0d", test_name, seed);
+      $finish;
+    end
+    $display("RESULT FAIL %s seed=%0d %s", test_name, seed, first_error);
+    $fatal(1, "%s failed with %0d errors", test_name, errors);
+  endtask
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cyc == MAX_CYC) begin
+      note_error($sformatf("watchdog after %0d cycles", cyc));
+      finish_test();
+    end
+  end
 
   always @(negedge clk) begin
     if (rst_n && launch.valid) begin
@@ -461,11 +485,16 @@ module tb_rim_store;
   // ==========================================================================
 
   initial begin
-    int seed;
-    if (!$value$plusargs("SEED=%d", seed)) begin
-      seed = 1;
+    errors = 0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "store";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    $display("TEST %s seed=%0d NUM_RX=%0d DEPTH=%0d DELAY=%0d", test_name, seed, NUM_RX, DEPTH,
+             DELAY);
+    if (test_name != "store") begin
+      note_error($sformatf("unknown test %s", test_name));
+      finish_test();
     end
-    void'($urandom(seed));
     active[0] = random_settings(RIM_MODE_SUPPRESS);
     active[1] = random_settings(($urandom_range(0, 2) == 0) ? RIM_MODE_BYPASS : RIM_MODE_DETECT);
     $display("tb_rim_store: copy 0 pre %0d post %0d taper %0d gap %0d, copy 1 mode %0d pre %0d post %0d taper %0d gap %0d",
@@ -473,7 +502,6 @@ module tb_rim_store;
              active[1].pre, active[1].post, active[1].taper, active[1].gap);
     make_plan();
     cyc          = 0;
-    errors       = 0;
     bridge_alone = 0;
     bridge_exact = 0;
     bridge_cut   = 0;
@@ -486,19 +514,15 @@ module tb_rim_store;
     rst_n <= 1'b1;
     wait (cyc >= vec_cycle[num_vec-1] + 200);
     if (results != num_vec || launches != num_vec) begin
-      $error("tb_rim_store: %0d vectors, %0d launched, %0d results", num_vec, launches, results);
+      note_error($sformatf("%0d vectors, %0d launched, %0d results", num_vec, launches, results));
     end
     if (busy) begin
-      $error("tb_rim_store: busy after the drain");
+      note_error("busy after the drain");
     end
-    if (errors != 0) begin
-      $error("tb_rim_store: %0d mismatches", errors);
-    end else begin
-      $display("tb_rim_store: PASS, %0d vectors in %0d chirps", num_vec, CHIRPS);
-    end
+    $display("tb_rim_store: %0d vectors in %0d chirps", num_vec, CHIRPS);
     $display("tb_rim_store: bridged alone %0d, at exactly GAP %0d, cut by the chirp's end %0d",
              bridge_alone, bridge_exact, bridge_cut);
-    $finish;
+    finish_test();
   end
 
 endmodule
