@@ -82,7 +82,8 @@ include tools/flow.mk
 # Testbenches
 # ============================================================================
 
-BENCHES      := top csync chain rlc rlc_conv rlc_int rim rim_scene rim_int
+BENCHES      := top csync chain rlc rlc_conv rlc_int rim rim_scene rim_int \
+                rim_regs rim_detect rim_store rim_out rim_ram
 
 BENCH_TOP_top      := tb_top
 BENCH_TOP_csync    := tb_csync
@@ -93,6 +94,11 @@ BENCH_TOP_rlc_int  := tb_rlc_int
 BENCH_TOP_rim      := tb_rim
 BENCH_TOP_rim_scene := tb_rim_scene
 BENCH_TOP_rim_int  := tb_rim_int
+BENCH_TOP_rim_regs   := tb_rim_regs
+BENCH_TOP_rim_detect := tb_rim_detect
+BENCH_TOP_rim_store  := tb_rim_store
+BENCH_TOP_rim_out    := tb_rim_out
+BENCH_TOP_rim_ram    := tb_ram_2p
 
 # The calibration engine benches build the engine alone, except the
 # integration bench, which adds the engine's units to the sequencer
@@ -101,10 +107,16 @@ BENCH_RTL_rlc_conv := $(RLC_F)
 BENCH_RTL_rlc_int  := $(RTL_F)
 
 # The interference block's benches build the block alone, except the
-# integration bench, which adds the sequencer
-BENCH_RTL_rim       := $(RIM_F)
-BENCH_RTL_rim_scene := $(RIM_F)
-BENCH_RTL_rim_int   := $(RTL_F) -f $(RIM_F)
+# integration bench, which adds the sequencer. Its unit benches take the
+# block's file list too.
+BENCH_RTL_rim        := $(RIM_F)
+BENCH_RTL_rim_scene  := $(RIM_F)
+BENCH_RTL_rim_int    := $(RTL_F) -f $(RIM_F)
+BENCH_RTL_rim_regs   := $(RIM_F)
+BENCH_RTL_rim_detect := $(RIM_F)
+BENCH_RTL_rim_store  := $(RIM_F)
+BENCH_RTL_rim_out    := $(RIM_F)
+BENCH_RTL_rim_ram    := $(RIM_F)
 
 # Build overrides of the engine benches
 RLC_BENCHES        := rlc rlc_conv rlc_int
@@ -112,9 +124,19 @@ RLC_PARAMS_large   :=
 RLC_PARAMS_small   := NUM_PROFILES=4
 
 # Build overrides of the interference block's benches
-RIM_BENCHES        := rim rim_scene rim_int
+RIM_BENCHES        := rim rim_scene rim_int rim_regs rim_detect rim_store rim_out
 RIM_PARAMS_large   :=
 RIM_PARAMS_small   := NUM_RX=2
+
+# Build overrides of the RAM wrapper's bench, as wide as the store of each
+# build: the register-file macro in the large build, flops in the small
+RIM_RAM_BENCHES      := rim_ram
+RIM_RAM_PARAMS_large := WIDTH=64
+RIM_RAM_PARAMS_small := WIDTH=32
+
+# Groups of benches with build overrides of their own, each given by its
+# <group>_BENCHES and <group>_PARAMS_<build>
+BUILD_GROUPS       := RLC RIM RIM_RAM
 
 BENCH_C_top     := dv/model/fw_model.c dv/model/fw_model_pwr.c dv/model/fw_model_ts.c
 BENCH_C_csync   := dv/model/fw_chain_model.c
@@ -124,6 +146,7 @@ BENCH_C_rlc_int := dv/model/fw_rlc_model.c
 BENCH_C_rim     := dv/model/fw_rim_model.c
 BENCH_C_rim_scene := dv/model/fw_rim_model.c dv/model/fw_rim_scene.c
 BENCH_C_rim_int   := dv/model/fw_rim_model.c dv/model/fw_rim_scene.c
+BENCH_C_rim_regs  := dv/rim_unit/regs/tb_rim_regs_header.c
 
 # Modules that a list line marked random starts from random values
 BENCH_DUT_top      := fw_rcs_top
@@ -135,6 +158,11 @@ BENCH_DUT_rlc_int  := fw_rcs_top fw_rlc_top
 BENCH_DUT_rim      := fw_rim_top
 BENCH_DUT_rim_scene := fw_rim_top
 BENCH_DUT_rim_int  := fw_rcs_top fw_rim_top
+BENCH_DUT_rim_regs   := fw_rim_regs
+BENCH_DUT_rim_detect := fw_rim_in fw_rim_detect
+BENCH_DUT_rim_store  := fw_rim_store fw_rim_mask
+BENCH_DUT_rim_out    := fw_rim_out
+BENCH_DUT_rim_ram    := fw_ram_2p
 
 # The proved properties also run in the top-level and the engine's simulations
 BENCH_F_top      := -f dv/formal_binds.f
@@ -145,10 +173,8 @@ BENCH_F_rim      := -f dv/rim_formal_binds.f
 
 bench_sources = -f $(or $(BENCH_RTL_$(1)),$(RTL_F)) -f dv/$(1).f $(BENCH_F_$(1)) $(BENCH_C_$(1))
 
-bench_builds  = $(foreach b,$(filter $(RLC_BENCHES),$(BENCHES)),$(foreach n,$(BUILDS), \
-                  --bench-build $(b) $(n) '$(RLC_PARAMS_$(n))')) \
-                $(foreach b,$(filter $(RIM_BENCHES),$(BENCHES)),$(foreach n,$(BUILDS), \
-                  --bench-build $(b) $(n) '$(RIM_PARAMS_$(n))'))
+bench_builds  = $(foreach g,$(BUILD_GROUPS),$(foreach b,$(filter $($(g)_BENCHES),$(BENCHES)), \
+                  $(foreach n,$(BUILDS),--bench-build $(b) $(n) '$($(g)_PARAMS_$(n))')))
 
 REGRESS_ARGS  = $(foreach b,$(BENCHES),--bench $(b) $(BENCH_TOP_$(b)) \
                   dv/tests/$(b).list '$(call bench_sources,$(b))') \

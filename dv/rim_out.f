@@ -1,0 +1,5 @@
+// ============================================================================
+// rim_out.f : interference output unit testbench file list
+// ============================================================================
+
+dv/rim_unit/fw_rim_out/tb_rim_out.sv
