@@ -41,8 +41,17 @@ module fw_csync_round
   localparam int INDEX_W = SLOT_W + 1;
   localparam int ROUND_AHEAD = HOP_CYCLES - LAUNCH_LEAD;
   localparam int FIRST_PROBE = 2 * SLOT_CYCLES;
-  localparam int SLOT_BITS = $clog2(SLOT_CYCLES) + FRAC_W;
-  localparam int UP_W = SLOT_BITS + SLOT_W + 2;
+  localparam int SLOT_CYCLE_W = $clog2(SLOT_CYCLES);
+  localparam int SLOT_FIELD_W = RT_W - 1 - SLOT_CYCLE_W;
+  localparam int SLOT_BITS = SLOT_CYCLE_W + FRAC_W;
+  localparam int UP_GUARD_W = 2;
+  localparam int UP_W = SLOT_BITS + SLOT_W + UP_GUARD_W;
+  localparam int ROUNDS_W = $bits(i_cfg.rounds);
+  localparam int SWEEP_TAPS = 8;
+  localparam int SWEEP_W = $clog2(SWEEP_TAPS);
+  localparam int ECHO_CYCLE_W = 8;
+  localparam int TRIP_W = ECHO_CYCLE_W + FRAC_W + 1;
+  localparam int RISE_W = SAMPLE_W - 1;
 
   logic is_slave;
   logic is_master;
@@ -62,7 +71,7 @@ module fw_csync_round
   logic signed [       RT_W-1:0] time_r;
   logic        [    CYCLE_W-1:0] grid_r;
   logic        [UP_W-FRAC_W-1:0] window_base_r;
-  logic        [            3:0] rounds_left_r;
+  logic        [   ROUNDS_W-1:0] rounds_left_r;
   logic                          take;
   logic                          at_end;
   logic                          repeat_round;
@@ -142,20 +151,20 @@ module fw_csync_round
   // Launch requests
   // ==========================================================================
 
-  logic                       round_issued_r;
-  logic                       issue_round;
-  logic        [ INDEX_W-1:0] probe_index_r;
-  logic        [ CYCLE_W-1:0] probe_grid_r;
-  logic signed [OFFSET_W-1:0] probe_value_r;
-  logic signed [  QCYC_W-1:0] probe_qcyc;
-  logic        [  CODE_W-1:0] probe_qcode;
-  logic                       probe_slot;
-  logic                       probe_calc;
-  logic                       probe_issue;
-  logic                       launch_valid_r;
-  logic        [ CYCLE_W-1:0] launch_target_r;
-  logic        [  CODE_W-1:0] launch_code_r;
-  logic        [         2:0] launch_width_r;
+  logic                             round_issued_r;
+  logic                             issue_round;
+  logic        [       INDEX_W-1:0] probe_index_r;
+  logic        [       CYCLE_W-1:0] probe_grid_r;
+  logic signed [      OFFSET_W-1:0] probe_value_r;
+  logic signed [        QCYC_W-1:0] probe_qcyc;
+  logic        [        CODE_W-1:0] probe_qcode;
+  logic                             probe_slot;
+  logic                             probe_calc;
+  logic                             probe_issue;
+  logic                             launch_valid_r;
+  logic        [       CYCLE_W-1:0] launch_target_r;
+  logic        [        CODE_W-1:0] launch_code_r;
+  logic        [LAUNCH_WIDTH_W-1:0] launch_width_r;
 
   assign issue_round = active_r && is_master && dn_side && !round_issued_r
                        && (time_r >= RT_W'(ROUND_ISSUE)) && (time_r < RT_W'(0));
@@ -164,13 +173,9 @@ module fw_csync_round
   // j + 2, the slot in which it reaches the downstream device.
   assign probe_slot  = active_r && dn_side && !time_r[RT_W-1]
                        && (probe_index_r < INDEX_W'(NUM_PROBES))
-                       && (time_r[RT_W-2:$clog2(
-      SLOT_CYCLES
-  )] == (RT_W - 1 - $clog2(
-      SLOT_CYCLES
-  ))'(probe_index_r + 1'b1));
-  assign probe_calc = probe_slot && (time_r[$clog2(SLOT_CYCLES)-1:0] == 5'(PROBE_CALC));
-  assign probe_issue = probe_slot && (time_r[$clog2(SLOT_CYCLES)-1:0] == 5'(PROBE_CALC + 1));
+                       && (time_r[RT_W-2:SLOT_CYCLE_W] == SLOT_FIELD_W'(probe_index_r + 1'b1));
+  assign probe_calc = probe_slot && (time_r[SLOT_CYCLE_W-1:0] == SLOT_CYCLE_W'(PROBE_CALC));
+  assign probe_issue = probe_slot && (time_r[SLOT_CYCLE_W-1:0] == SLOT_CYCLE_W'(PROBE_CALC + 1));
 
   // Sweep s = j mod 8 taps in 1/1024 units, plus a dither of 2i + 1
   // sixteenths of a tap for even i = floor(j / 8) and 2i for odd i. The
@@ -180,13 +185,13 @@ module fw_csync_round
   always_ff @(posedge i_clk) begin
     if (probe_calc) begin
       probe_value_r <= i_offset
-                       + OFFSET_W'({probe_index_r[2:0], 4'b0000})
-                       + OFFSET_W'({probe_index_r[5:3], !probe_index_r[3]});
+                       + OFFSET_W'({probe_index_r[SWEEP_W-1:0], {OFFSET_TAP_SHIFT{1'b0}}})
+                       + OFFSET_W'({probe_index_r[SLOT_W-1:SWEEP_W], !probe_index_r[SWEEP_W]});
     end
   end
 
-  assign probe_qcyc  = QCYC_W'(probe_value_r >>> 10);
-  assign probe_qcode = probe_value_r[9:4];
+  assign probe_qcyc  = QCYC_W'(probe_value_r >>> OFFSET_FRAC_W);
+  assign probe_qcode = probe_value_r[OFFSET_FRAC_W-1:OFFSET_TAP_SHIFT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -222,11 +227,11 @@ module fw_csync_round
     if (issue_round) begin
       launch_target_r <= grid_r + CYCLE_W'(ROUND_AHEAD) + cycle_offset(i_qcyc);
       launch_code_r   <= i_qcode;
-      launch_width_r  <= 3'(WIDTH_ROUND);
+      launch_width_r  <= LAUNCH_WIDTH_W'(WIDTH_ROUND);
     end else if (probe_issue) begin
       launch_target_r <= probe_grid_r - CYCLE_W'(LAUNCH_LEAD) + cycle_offset(probe_qcyc);
       launch_code_r   <= probe_qcode;
-      launch_width_r  <= 3'(WIDTH_PROBE);
+      launch_width_r  <= LAUNCH_WIDTH_W'(WIDTH_PROBE);
     end
   end
 
@@ -242,32 +247,31 @@ module fw_csync_round
   // Each probe's pin time waits in the next slot until the previous probe's
   // echo window has closed, because a late echo of probe j can still be in
   // the receiver when probe j + 1 is requested.
-  logic                     next_valid_r;
-  logic        [       7:0] next_cycle_r;
-  logic        [CODE_W-1:0] next_code_r;
-  logic                     cur_valid_r;
-  logic                     cur_seen_r;
-  logic        [       7:0] cur_cycle_r;
-  logic        [CODE_W-1:0] cur_code_r;
-  logic                     echo_close;
-  logic                     echo_event;
-  logic signed [      17:0] echo_trip;
-  logic                     echo_good;
+  logic                           next_valid_r;
+  logic        [ECHO_CYCLE_W-1:0] next_cycle_r;
+  logic        [      CODE_W-1:0] next_code_r;
+  logic                           cur_valid_r;
+  logic                           cur_seen_r;
+  logic        [ECHO_CYCLE_W-1:0] cur_cycle_r;
+  logic        [      CODE_W-1:0] cur_code_r;
+  logic                           echo_close;
+  logic                           echo_event;
+  logic signed [      TRIP_W-1:0] echo_trip;
+  logic                           echo_good;
 
-  assign echo_close = active_r && !time_r[RT_W-1] && (time_r[$clog2(
-      SLOT_CYCLES
-  )-1:0] == 5'(ECHO_CLOSE));
+  assign echo_close = active_r && !time_r[RT_W-1]
+                      && (time_r[SLOT_CYCLE_W-1:0] == SLOT_CYCLE_W'(ECHO_CLOSE));
   assign echo_event = active_r && dn_side && i_echo.valid;
 
   assign echo_trip = $signed(
-      {i_echo.rise[FRAC_W+7:FRAC_W] - cur_cycle_r, 9'b0_0000_0000}
+      {i_echo.rise[FRAC_W+ECHO_CYCLE_W-1:FRAC_W] - cur_cycle_r, {FRAC_W{1'b0}}}
   ) + $signed(
-      {9'b0, i_echo.rise[FRAC_W-1:0]}
+      TRIP_W'(i_echo.rise[FRAC_W-1:0])
   ) - $signed(
-      {9'b0, cur_code_r, 3'b000}
+      TRIP_W'({cur_code_r, {TAP_SHIFT{1'b0}}})
   );
   assign echo_good = (i_echo.kind == SYM_PROBE) && cur_valid_r && !cur_seen_r
-                     && (echo_trip >= 18'sd0) && (echo_trip < 18'(ECHO_WINDOW));
+                     && (echo_trip >= TRIP_W'(0)) && (echo_trip < TRIP_W'(ECHO_WINDOW));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -295,7 +299,7 @@ module fw_csync_round
 
   always_ff @(posedge i_clk) begin
     if (probe_issue) begin
-      next_cycle_r <= 8'(probe_grid_r + cycle_offset(probe_qcyc));
+      next_cycle_r <= ECHO_CYCLE_W'(probe_grid_r + cycle_offset(probe_qcyc));
       next_code_r  <= probe_qcode;
     end
     if (echo_close) begin
@@ -316,7 +320,7 @@ module fw_csync_round
   assign up_event = active_r && up_side && i_up.valid && (i_up.kind != SYM_FS);
   assign up_offset = i_up.rise[UP_W-1:0] - {window_base_r, {FRAC_W{1'b0}}};
   assign up_slot = up_offset[SLOT_BITS+SLOT_W-1:SLOT_BITS];
-  assign up_good   = (i_up.kind == SYM_PROBE) && (up_offset[UP_W-1:UP_W-2] == 2'b00)
+  assign up_good   = (i_up.kind == SYM_PROBE) && (up_offset[UP_W-1:UP_W-UP_GUARD_W] == '0)
                      && (up_next_r < INDEX_W'(NUM_PROBES))
                      && (up_slot == up_next_r[SLOT_W-1:0]);
 
@@ -376,10 +380,10 @@ module fw_csync_round
   // Both edges of a probe are folded into one value: twice the rising-edge
   // sample plus the width error, which equals the sum of the two samples.
   logic                       up_valid_r;
-  logic signed [        15:0] up_rise_r;
+  logic signed [  RISE_W-1:0] up_rise_r;
   logic        [ PULSE_W-1:0] up_width_r;
   logic                       dn_valid_r;
-  logic signed [        15:0] dn_rise_r;
+  logic signed [  RISE_W-1:0] dn_rise_r;
   logic        [ PULSE_W-1:0] dn_width_r;
   logic                       up_add_r;
   logic signed [SAMPLE_W-1:0] up_sample_r;
@@ -403,21 +407,21 @@ module fw_csync_round
   always_ff @(posedge i_clk) begin
     if (up_event) begin
       up_rise_r <= $signed(
-          {2'b00, up_offset[SLOT_BITS-1:0]}
-      ) - 16'(UP_WINDOW) - $signed(
-          {10'b0, up_slot[2:0], 3'b000}
+          RISE_W'(up_offset[SLOT_BITS-1:0])
+      ) - RISE_W'(UP_WINDOW) - $signed(
+          RISE_W'({up_slot[SWEEP_W-1:0], {TAP_SHIFT{1'b0}}})
       );
       up_width_r <= i_up.width;
     end
     if (echo_event) begin
-      dn_rise_r  <= 16'(echo_trip - 18'(PHY_LOOP));
+      dn_rise_r  <= RISE_W'(echo_trip - TRIP_W'(PHY_LOOP));
       dn_width_r <= i_echo.width;
     end
     up_sample_r <= 2 * SAMPLE_W'(up_rise_r) + $signed(
-        {3'b000, up_width_r}
+        SAMPLE_W'(up_width_r)
     ) - SAMPLE_W'(WIDTH_PROBE * 512);
     dn_sample_r <= 2 * SAMPLE_W'(dn_rise_r) + $signed(
-        {3'b000, dn_width_r}
+        SAMPLE_W'(dn_width_r)
     ) - SAMPLE_W'(WIDTH_PROBE * 512);
   end
 
@@ -429,7 +433,7 @@ module fw_csync_round
   logic unused_bits;
 
   assign unused_bits = ^{i_cfg.position, i_cfg.auto_round, i_cfg.fs_latency,
-                         i_up.rise[LTIME_W-1:UP_W], i_echo.rise[LTIME_W-1:FRAC_W+8]};
+                         i_up.rise[LTIME_W-1:UP_W], i_echo.rise[LTIME_W-1:FRAC_W+ECHO_CYCLE_W]};
 
   // ==========================================================================
   // Assertions
