@@ -1035,6 +1035,76 @@ following table. All three passed with the new defaults.
    rim_int_div3 3       3 frames of 24 chirps     27,648, 1,090
    ============ ======= ========================= =================
 
+5.8 Unit Benches
+----------------
+
+The units of the block are also verified alone, each in a testbench of its
+own under ``dv/rim_unit``. Every unit bench holds its own reference of the
+units under test, written from the specification, and checks their outputs
+against it. A run ends with ``RESULT PASS`` or with ``RESULT
+FAIL`` and the first error, which also gives a non-zero exit status. A cycle
+watchdog ends a run that goes on too long with ``RESULT FAIL``, so a hang is
+found by the bench and not by the regression's time limit. ``+SEED`` seeds
+every random choice of a bench. The register bench draws nothing at random,
+so its seed matters only for a random start (section 6).
+
+The unit benches are listed in the following table.
+
+.. table:: Interference unit testbenches
+
+   ========== ============= ====================== ==========================================
+   Bench      Top           Design under test      Checks
+   ========== ============= ====================== ==========================================
+   rim_regs   tb_rim_regs   ``fw_rim_regs``        Reset values against the package and the
+                                                   register header ``sw/fw_rim_regs.h``,
+                                                   refused transfers, every GAP, APPLY and
+                                                   PENDING, reports, counters with carry and
+                                                   saturation, interrupts
+   rim_detect tb_rim_detect ``fw_rim_in`` and      Tags, stray vectors, settings copies and
+                            ``fw_rim_detect``      their take, high-pass, levels, thresholds,
+                                                   votes, hold-off and starved channels, with
+                                                   two resets in mid-traffic
+   rim_store  tb_rim_store  ``fw_rim_store`` and   Launch cycle by the ready rule, read data,
+                            ``fw_rim_mask``        masks with PRE, POST and the bridge, taper
+                                                   distances, chirp reports
+   rim_out    tb_rim_out    ``fw_rim_out``         Taper weights from the formula, zeroing in
+                                                   each mode, latency, idle outputs, reports
+   rim_ram    tb_ram_2p     ``fw_ram_2p``          Random reads and writes against a model,
+                                                   read data held between reads
+   ========== ============= ====================== ==========================================
+
+The first four benches take NUM_RX 4 in the large build and 2 in the small
+build. The RAM bench runs the wrapper at the store's width, 128 words of 64
+bits in the large build and of 32 bits in the small build. The wrapper places
+the first in the register-file macro, whose model ``dv/models`` holds, and the
+second in flops.
+
+Every line of ``dv/tests/rim_regs.list``, ``rim_detect.list``,
+``rim_store.list``, ``rim_out.list`` and ``rim_ram.list`` names the bench's
+one test, a build and a seed. The runs from X are listed in the following
+table, and the runs from a random start in section 6.2.
+
+.. table:: Unit bench runs
+
+   ========== ====== =========== ===========
+   Bench      Test   Large seeds Small seeds
+   ========== ====== =========== ===========
+   rim_regs   regs   1           1
+   rim_detect detect 1, 3        2, 4
+   rim_store  store  1, 3, 5     2, 4, 6
+   rim_out    out    1           2
+   rim_ram    ram    1           2
+   ========== ====== =========== ===========
+
+The store bench draws its two settings copies once a run, so it has the most
+seeds. All 26 lines of the five lists pass, random starts included. Together
+they take 30 to 50 s of simulation, depending on the load of the machine, and
+no run takes more than 6 s. Before the lists were chosen, seeds 1 to 20 of
+the detection and store benches and 1 to 10 of the output and RAM benches
+were run from X in both builds, and all passed. The unit benches are not run
+by ``make coverage``, whose figures come from the rim bench alone (section
+5.4).
+
 6 Random Initial State
 ======================
 
@@ -1060,17 +1130,22 @@ it.
 
 .. table:: Random-start modules
 
-   ========= =====================================
-   Bench     Modules
-   ========= =====================================
-   top       ``fw_rcs_top``
-   csync     ``fw_csync``
-   chain     ``fw_rcs_top`` (every device)
-   rlc       ``fw_rlc_top``
-   rlc_conv  ``fw_rlc_top``
-   rlc_int   ``fw_rcs_top`` and ``fw_rlc_top``
-   rim       ``fw_rim_top``
-   ========= =====================================
+   ========== =====================================
+   Bench      Modules
+   ========== =====================================
+   top        ``fw_rcs_top``
+   csync      ``fw_csync``
+   chain      ``fw_rcs_top`` (every device)
+   rlc        ``fw_rlc_top``
+   rlc_conv   ``fw_rlc_top``
+   rlc_int    ``fw_rcs_top`` and ``fw_rlc_top``
+   rim        ``fw_rim_top``
+   rim_regs   ``fw_rim_regs``
+   rim_detect ``fw_rim_in`` and ``fw_rim_detect``
+   rim_store  ``fw_rim_store`` and ``fw_rim_mask``
+   rim_out    ``fw_rim_out``
+   rim_ram    ``fw_ram_2p``
+   ========== =====================================
 
 The modules are given per bench in the ``Makefile`` (``BENCH_DUT_<bench>``).
 A random line of a bench that names no module, or a simulator command that
@@ -1097,54 +1172,68 @@ listed in the following table.
 
 .. table:: Random-start runs
 
-   ========= ==================== ====== ============
-   Bench     Test                 Build  Seeds
-   ========= ==================== ====== ============
-   top       smoke                large  61
-   top       smoke                small  62
-   top       reset_mid            large  63, 64
-   top       reset_mid            small  65
-   top       reset_each           large  66
-   top       reset_each           small  67
-   top       random               large  68
-   top       random               small  69
-   top       deep_idle            large  70
-   csync     csync_estimate       large  11, 12
-   csync     csync_estimate       small  13
-   csync     csync_master         large  14
-   csync     csync_master         small  15
-   csync     csync_stuck_reset    large  16
-   csync     csync_error_pair     large  17
-   csync     csync_gated          large  18
-   chain     chain2               large  11
-   chain     chain2               small  12
-   chain     chain4               large  13
-   chain     chain_reset_mid      large  14, 15, 16
-   rlc       smoke                large  61
-   rlc       smoke                small  62
-   rlc       reset_mid            large  63, 64
-   rlc       reset_mid            small  65
-   rlc       clear                large  66
-   rlc       clear                small  67
-   rlc       random               large  68
-   rlc       random               small  69
-   rlc_conv  rlc_conv_1m          small  11
-   rlc_conv  rlc_conv_2m          large  12, 13
-   rlc_int   rlc_int_conv         large  11, 12
-   rlc_int   rlc_int_b2b          large  13
-   rim       smoke                large  51
-   rim       smoke                small  52
-   rim       reset_mid            large  53, 55
-   rim       reset_mid            small  54
-   rim       tag_errors           large  56
-   rim       apply_dense          small  57
-   rim       random               large  58
-   rim       random               small  59
-   ========= ==================== ====== ============
+   ========== ==================== ====== ============
+   Bench      Test                 Build  Seeds
+   ========== ==================== ====== ============
+   top        smoke                large  61
+   top        smoke                small  62
+   top        reset_mid            large  63, 64
+   top        reset_mid            small  65
+   top        reset_each           large  66
+   top        reset_each           small  67
+   top        random               large  68
+   top        random               small  69
+   top        deep_idle            large  70
+   csync      csync_estimate       large  11, 12
+   csync      csync_estimate       small  13
+   csync      csync_master         large  14
+   csync      csync_master         small  15
+   csync      csync_stuck_reset    large  16
+   csync      csync_error_pair     large  17
+   csync      csync_gated          large  18
+   chain      chain2               large  11
+   chain      chain2               small  12
+   chain      chain4               large  13
+   chain      chain_reset_mid      large  14, 15, 16
+   rlc        smoke                large  61
+   rlc        smoke                small  62
+   rlc        reset_mid            large  63, 64
+   rlc        reset_mid            small  65
+   rlc        clear                large  66
+   rlc        clear                small  67
+   rlc        random               large  68
+   rlc        random               small  69
+   rlc_conv   rlc_conv_1m          small  11
+   rlc_conv   rlc_conv_2m          large  12, 13
+   rlc_int    rlc_int_conv         large  11, 12
+   rlc_int    rlc_int_b2b          large  13
+   rim        smoke                large  51
+   rim        smoke                small  52
+   rim        reset_mid            large  53, 55
+   rim        reset_mid            small  54
+   rim        tag_errors           large  56
+   rim        apply_dense          small  57
+   rim        random               large  58
+   rim        random               small  59
+   rim_regs   regs                 large  2
+   rim_regs   regs                 small  3
+   rim_detect detect               large  5
+   rim_detect detect               small  6
+   rim_store  store                large  7
+   rim_store  store                small  8
+   rim_out    out                  large  3
+   rim_out    out                  small  4
+   rim_ram    ram                  large  3
+   rim_ram    ram                  small  4
+   ========== ==================== ====== ============
 
 The csync, rlc_conv and rlc_int benches have no test with reset in
 mid-traffic. The cascade synchronizer is reset in mid-round inside the
-chain, and each block of the integration bench has its own reset test.
+chain, and each block of the integration bench has its own reset test. Of
+the interference unit benches, only rim_detect resets its units in
+mid-traffic. The RAM wrapper has no reset, so its random run checks that every
+word written after the start reads back and that the read data is held,
+whatever the macro model or the flops held before.
 
 6.3 Results
 -----------
@@ -1154,7 +1243,8 @@ chain_reset_mid from X. They add about 125 s of simulation, about one minute
 of ``make test`` on two parallel jobs. Before the lists were chosen, every
 line of the six lists was also run once from a random start with its own seed
 (273 runs), and all passed. No design fault was found. The 13 random runs
-of the rim bench, added later, pass as well.
+of the rim bench and the 10 of the interference unit benches, added later,
+pass as well.
 
 In the coverage builds, every random run of the top, csync, chain, rlc,
 rlc_conv and rlc_int benches passes with the whole model started random.

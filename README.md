@@ -218,7 +218,7 @@ with a line `N passed, N failed`. Each step covers every block.
 | Command        | Step | In CI |
 |----------------|------|-------|
 | `make lint`    | Verilator `-Wall` and slang on both builds of each block, and a check that the interference block's weight table matches its generator | yes |
-| `make test`    | The sequencer's top-level, cascade synchronizer and chain regressions, the engine's main, convergence and integration regressions, and the interference block's main, scene and integration regressions, on both builds, with the proved properties bound into the runs and short runs of every bench from a random initial state | yes |
+| `make test`    | The sequencer's top-level, cascade synchronizer and chain regressions, the engine's main, convergence and integration regressions, the interference block's main, scene and integration regressions, and the unit benches of its registers, input and detection, store and mask, output and RAM wrapper, on both builds, with the proved properties bound into the runs and short runs of every bench from a random initial state | yes |
 | `make elab`    | Elaboration check of both builds of each block: no unintended latch, loop, undriven or multiply driven net | yes |
 | `make mutants` | 30 one-line RTL mutants of each block (deliberate test bugs, applied to copies), each against its test | yes |
 | `make formal`  | SymbiYosys proofs by k-induction at small sizes | yes |
@@ -250,7 +250,7 @@ target that produced it. The sequencer's results come first.
 | Formal proofs at small sizes | proved | 5 of 5 proved by k-induction | `make formal` |
 | Synthesis, large build | | 72,150 cells, 18,314 flops, 4 RAM macros, worst setup slack -92.3 ps (known issue) | `make synth` |
 | Layout, large build | | 82,715 cells, 12,873 um2 of cells in a 29,813 um2 core | `make pnr` |
-| Runs from a random initial state, reset in mid-traffic included | pass | 39 of 39 runs of the sequencer's and the engine's benches and 13 of 13 of the interference bench, two-state values from a seed, no design fault found | `make test` (list lines marked random) |
+| Runs from a random initial state, reset in mid-traffic included | pass | 39 of 39 runs of the sequencer's and the engine's benches, 13 of 13 of the interference bench and 10 of 10 of its unit benches, two-state values from a seed, no design fault found | `make test` (list lines marked random) |
 
 The calibration engine's results are listed below.
 
@@ -278,6 +278,7 @@ settings of section 11.
 | Target | Requirement | Measured | Make target |
 |--------|-------------|----------|-------------|
 | Output vectors, masks, tags and chirp reports bit-exact, each vector in the cycle of the ready rule | equal to the model | 121 of 121 runs in all three modes, 34 tests in each build, the bridge tests among them, and 13 runs from a random initial state | `make test` (rim bench) |
+| Units alone: registers, input and detection, store and mask, output, RAM wrapper | equal to each bench's reference | 26 of 26 runs, both builds, random starts included | `make test` (rim_regs, rim_detect, rim_store, rim_out, rim_ram) |
 | Detection of samples whose burst high-passed magnitude exceeds three times the clean rms, bursts at least 15 dB above it | at least 99% over 1,000 bursts | large build: 99.96% without tones (1,051 bursts), 99.79% with tones (1,096 bursts); small build: 99.91% (1,062 bursts) and 99.17% (1,017 bursts) | `make test` (rim_scene rim_detect) |
 | False masking on chirps without bursts | at most 0.1% | 0.046% (large), 0.077% (small) without tones, 0 with tones | `make test` (rim_scene rim_false_mask) |
 | Noise floor against the burst-free chirp through the same mask and taper | within 3 dB | worst 0.11 dB over 1,600 (large) and 0.00 dB over 800 (small) chirp channels | `make test` (rim_scene rim_suppress) |
@@ -325,5 +326,4 @@ hour.
 | The small build's GAP of 40 joins separate bursts up to 40 vectors apart | Its detection with tones needs it (98.96% at GAP 24, 99.11% at 40, worst of ten seeds), beyond the longest hole of 19 vectors inside one burst. |
 | The rim_bridge test's check that GAP 0 leaves holes rests on 2 holed bursts in the small build | Its window of PRE + POST + 1 = 15 vectors closes most holes by itself, so another seed of the scene could leave none and fail the check with nothing wrong. |
 | The interference stream proof runs at DELAY 7, so it covers the bridge only for gaps up to 8 | A look-ahead of the full 63 vectors does not fit a proof at this size. The rim bench's bridge tests check GAP up to 63 at full size. |
-| The interference block's unit testbenches in `dv/rim_unit` are run by hand, not by a make target | They were run for this release (registers, detection, store, output and RAM wrapper, both builds); the top-level benches in `make test` check every unit through the ports. |
 | The register-file macro's pins are taken as ren_in and wen_in active high and wmask_in bits of one writing | The platform's Liberty file does not state the polarity and it ships no simulation model, so the model in `dv/models` follows that reading. |
