@@ -30,6 +30,7 @@ package fw_rlc_pkg;
   localparam int RLC_COUNT_W        = 32;
   localparam int RLC_APB_ADDR_W     = 13;
   localparam int RLC_APB_DATA_W     = 32;
+  localparam int RLC_APB_WORD_LSB   = $clog2(RLC_APB_DATA_W / 8);
 
   // ==========================================================================
   // Timing constants and queue sizes
@@ -53,10 +54,10 @@ package fw_rlc_pkg;
   // ==========================================================================
 
   typedef enum logic [RLC_MODE_W-1:0] {
-    RLC_MODE_BYPASS = 2'd0,
-    RLC_MODE_APPLY  = 2'd1,
-    RLC_MODE_LEARN  = 2'd2,
-    RLC_MODE_RSVD   = 2'd3
+    RLC_MODE_BYPASS = RLC_MODE_W'(0),
+    RLC_MODE_APPLY  = RLC_MODE_W'(1),
+    RLC_MODE_LEARN  = RLC_MODE_W'(2),
+    RLC_MODE_RSVD   = RLC_MODE_W'(3)
   } rlc_mode_e;
 
   // ==========================================================================
@@ -89,9 +90,11 @@ package fw_rlc_pkg;
   localparam logic [RLC_APB_ADDR_W-1:0] RLC_REG_SEG_SHIFT   = 13'h080;
   localparam logic [RLC_APB_ADDR_W-1:0] RLC_REG_TABLE       = 13'h1000;
 
-  localparam logic [15:0]               RLC_ID_MAGIC        = 16'h524C;
-  localparam logic [7:0]                RLC_ID_MAJOR        = 8'h01;
-  localparam logic [7:0]                RLC_ID_MINOR        = 8'h00;
+  localparam int                        RLC_ID_MAGIC_W      = 16;
+  localparam int                        RLC_VERSION_W       = 8;
+  localparam logic [RLC_ID_MAGIC_W-1:0] RLC_ID_MAGIC        = 16'h524C;
+  localparam logic [RLC_VERSION_W-1:0]  RLC_ID_MAJOR        = 8'h01;
+  localparam logic [RLC_VERSION_W-1:0]  RLC_ID_MINOR        = 8'h00;
 
   // ==========================================================================
   // Register fields
@@ -104,6 +107,7 @@ package fw_rlc_pkg;
   localparam int RLC_STATUS_MODE_LSB    = 4;
   localparam int RLC_STATUS_FLIGHT_LSB  = 8;
 
+  localparam int RLC_RESID_PROFILE_LSB  = 0;
   localparam int RLC_RESID_VALID        = 31;
 
   // ==========================================================================

@@ -47,34 +47,37 @@ module fw_rlc_regs
   // Types and constants
   // ==========================================================================
 
-  typedef enum logic [4:0] {
-    SEL_NONE        = 5'd0,
-    SEL_ID          = 5'd1,
-    SEL_BUILD       = 5'd2,
-    SEL_CTRL        = 5'd3,
-    SEL_CMD         = 5'd4,
-    SEL_STATUS      = 5'd5,
-    SEL_PROF_EN     = 5'd6,
-    SEL_MEAS_LAT    = 5'd7,
-    SEL_LEAD        = 5'd8,
-    SEL_GAIN_SHIFT  = 5'd9,
-    SEL_NODE_LIMIT  = 5'd10,
-    SEL_CONV_THRESH = 5'd11,
-    SEL_RESIDUAL    = 5'd12,
-    SEL_RESID_INFO  = 5'd13,
-    SEL_IRQ_STATUS  = 5'd14,
-    SEL_IRQ_EN      = 5'd15,
-    SEL_COUNTER     = 5'd16,
-    SEL_SEG_SHIFT   = 5'd17,
-    SEL_TABLE       = 5'd18
+  localparam int SEL_W   = 5;
+  localparam int STATE_W = 3;
+
+  typedef enum logic [SEL_W-1:0] {
+    SEL_NONE        = SEL_W'(0),
+    SEL_ID          = SEL_W'(1),
+    SEL_BUILD       = SEL_W'(2),
+    SEL_CTRL        = SEL_W'(3),
+    SEL_CMD         = SEL_W'(4),
+    SEL_STATUS      = SEL_W'(5),
+    SEL_PROF_EN     = SEL_W'(6),
+    SEL_MEAS_LAT    = SEL_W'(7),
+    SEL_LEAD        = SEL_W'(8),
+    SEL_GAIN_SHIFT  = SEL_W'(9),
+    SEL_NODE_LIMIT  = SEL_W'(10),
+    SEL_CONV_THRESH = SEL_W'(11),
+    SEL_RESIDUAL    = SEL_W'(12),
+    SEL_RESID_INFO  = SEL_W'(13),
+    SEL_IRQ_STATUS  = SEL_W'(14),
+    SEL_IRQ_EN      = SEL_W'(15),
+    SEL_COUNTER     = SEL_W'(16),
+    SEL_SEG_SHIFT   = SEL_W'(17),
+    SEL_TABLE       = SEL_W'(18)
   } sel_e;
 
-  typedef enum logic [2:0] {
-    APB_IDLE   = 3'd0,
-    APB_ACCESS = 3'd1,
-    APB_DATA   = 3'd2,
-    APB_TABLE  = 3'd3,
-    APB_READY  = 3'd4
+  typedef enum logic [STATE_W-1:0] {
+    APB_IDLE   = STATE_W'(0),
+    APB_ACCESS = STATE_W'(1),
+    APB_DATA   = STATE_W'(2),
+    APB_TABLE  = STATE_W'(3),
+    APB_READY  = STATE_W'(4)
   } apb_state_e;
 
   // Counters in address order from LEARN_COUNT
@@ -88,10 +91,12 @@ module fw_rlc_regs
   localparam int CNT_IDX_W    = 3;
 
   // verilog_format: off
-  localparam logic [31:0] ID_WORD     = {RLC_ID_MAGIC, RLC_ID_MAJOR, RLC_ID_MINOR};
-  localparam logic [31:0] BUILD_WORD  = 32'(NUM_PROFILES);
-  localparam logic [3:0]  FULL_STROBE = 4'hF;
-  localparam int          WORD_W      = RLC_TABLE_ADDR_W;
+  localparam logic [RLC_APB_DATA_W-1:0] ID_WORD     = {RLC_ID_MAGIC, RLC_ID_MAJOR, RLC_ID_MINOR};
+  localparam logic [RLC_APB_DATA_W-1:0] BUILD_WORD  = RLC_APB_DATA_W'(NUM_PROFILES);
+  localparam logic [3:0]                FULL_STROBE = 4'hF;
+  localparam int                        WORD_W      = RLC_TABLE_ADDR_W;
+  localparam int                        ADDR_MSB    = RLC_APB_ADDR_W - 1;
+  localparam int                        SEG_LSB     = RLC_APB_WORD_LSB + RLC_PROFILE_W;
   // verilog_format: on
 
   // ==========================================================================
@@ -106,10 +111,10 @@ module fw_rlc_regs
 
   always_comb begin
     decode_sel = SEL_NONE;
-    if (i_paddr[1:0] == 2'b00) begin
+    if (i_paddr[RLC_APB_WORD_LSB-1:0] == '0) begin
       if (i_paddr >= RLC_REG_TABLE) begin
         decode_sel = SEL_TABLE;
-      end else if (i_paddr[12:6] == RLC_REG_SEG_SHIFT[12:6]) begin
+      end else if (i_paddr[ADDR_MSB:SEG_LSB] == RLC_REG_SEG_SHIFT[ADDR_MSB:SEG_LSB]) begin
         decode_sel = SEL_SEG_SHIFT;
       end else begin
         case (i_paddr)
@@ -224,7 +229,7 @@ module fw_rlc_regs
           if (setup) begin
             state_r       <= APB_ACCESS;
             sel_r         <= decode_sel;
-            word_r        <= i_paddr[2+:WORD_W];
+            word_r        <= i_paddr[RLC_APB_WORD_LSB+:WORD_W];
             write_r       <= i_pwrite;
             fixed_error_r <= (decode_sel == SEL_NONE)
                           || (i_pwrite && (decode_read_only || decode_bad_value
@@ -490,9 +495,9 @@ module fw_rlc_regs
     status_word[RLC_STATUS_MODE_LSB+:RLC_MODE_W]        = i_active_mode;
     status_word[RLC_STATUS_FLIGHT_LSB+:RLC_IN_FLIGHT_W] = i_in_flight;
 
-    resid_info_word                     = '0;
-    resid_info_word[RLC_PROFILE_W-1:0]  = resid_profile_r;
-    resid_info_word[RLC_RESID_VALID]    = resid_written_r;
+    resid_info_word                                       = '0;
+    resid_info_word[RLC_RESID_PROFILE_LSB+:RLC_PROFILE_W] = resid_profile_r;
+    resid_info_word[RLC_RESID_VALID]                      = resid_written_r;
 
     count_word = '0;
     for (int c = 0; c < NUM_COUNTERS; c++) begin
@@ -506,20 +511,20 @@ module fw_rlc_regs
     case (sel_r)
       SEL_ID:          read_word = ID_WORD;
       SEL_BUILD:       read_word = BUILD_WORD;
-      SEL_CTRL:        read_word = 32'(mode_r);
+      SEL_CTRL:        read_word = RLC_APB_DATA_W'(mode_r);
       SEL_STATUS:      read_word = status_word;
-      SEL_PROF_EN:     read_word = 32'(prof_en_r);
-      SEL_MEAS_LAT:    read_word = 32'(meas_lat_r);
-      SEL_LEAD:        read_word = 32'(lead_r);
-      SEL_GAIN_SHIFT:  read_word = 32'(gain_shift_r);
-      SEL_NODE_LIMIT:  read_word = 32'(node_limit_r);
+      SEL_PROF_EN:     read_word = RLC_APB_DATA_W'(prof_en_r);
+      SEL_MEAS_LAT:    read_word = RLC_APB_DATA_W'(meas_lat_r);
+      SEL_LEAD:        read_word = RLC_APB_DATA_W'(lead_r);
+      SEL_GAIN_SHIFT:  read_word = RLC_APB_DATA_W'(gain_shift_r);
+      SEL_NODE_LIMIT:  read_word = RLC_APB_DATA_W'(node_limit_r);
       SEL_CONV_THRESH: read_word = conv_thresh_r;
       SEL_RESIDUAL:    read_word = residual_r;
       SEL_RESID_INFO:  read_word = resid_info_word;
-      SEL_IRQ_STATUS:  read_word = 32'(irq_status_r);
-      SEL_IRQ_EN:      read_word = 32'(irq_en_r);
+      SEL_IRQ_STATUS:  read_word = RLC_APB_DATA_W'(irq_status_r);
+      SEL_IRQ_EN:      read_word = RLC_APB_DATA_W'(irq_en_r);
       SEL_COUNTER:     read_word = count_word;
-      SEL_SEG_SHIFT:   read_word = 32'(seg_shift_r[word_r[RLC_PROFILE_W-1:0]]);
+      SEL_SEG_SHIFT:   read_word = RLC_APB_DATA_W'(seg_shift_r[word_r[RLC_PROFILE_W-1:0]]);
       default:         read_word = '0;
     endcase
   end
