@@ -37,8 +37,10 @@ module fw_rlc_play
   localparam int INTERP_W  = RLC_NODE_W + 2;
   localparam int HIGH_W    = RLC_FCW_W - RLC_NODE_W;
   localparam int HALF_W    = RLC_NODE_W / 2;
-  localparam int GAP_W     = 3;
+  localparam int GAP_W     = $clog2(RLC_TICK_CYCLES + 1);
   localparam int EVENT_LAT = RLC_OUT_LAT + 1;
+  localparam int MASK_W    = RLC_MAX_PROFILES + 1;
+  localparam int KIND_W    = 2;
 
   localparam logic [GAP_W-1:0]     TICK       = GAP_W'(RLC_TICK_CYCLES);
   localparam logic [FRAC_W-1:0]    FRAC_HALF  = {1'b1, {(FRAC_W - 1) {1'b0}}};
@@ -49,7 +51,7 @@ module fw_rlc_play
   localparam logic [SEG_IDX_W-1:0] LAST_AHEAD = SEG_IDX_W'(RLC_NODES - 3);
 
   localparam logic [RLC_MAX_PROFILES-1:0] BUILD_PROFILES =
-      RLC_MAX_PROFILES'((64'(1) << NUM_PROFILES) - 64'(1));
+      RLC_MAX_PROFILES'((MASK_W'(1) << NUM_PROFILES) - MASK_W'(1));
 
   // Low SEG_SHIFT bits of a value, left-aligned in FRAC_W bits by a shift
   // of FRAC_W - SEG_SHIFT
@@ -97,11 +99,11 @@ module fw_rlc_play
     return result;
   endfunction
 
-  typedef enum logic [1:0] {
-    RD_NONE   = 2'd0,
-    RD_FIRST  = 2'd1,
-    RD_SECOND = 2'd2,
-    RD_AHEAD  = 2'd3
+  typedef enum logic [KIND_W-1:0] {
+    RD_NONE   = KIND_W'(0),
+    RD_FIRST  = KIND_W'(1),
+    RD_SECOND = KIND_W'(2),
+    RD_AHEAD  = KIND_W'(3)
   } read_kind_e;
 
   // ==========================================================================
