@@ -34,7 +34,7 @@ module fw_rlc_learn_replay
   localparam int FRAC_W     = RLC_SHIFT_MAX;
   localparam int SEG_IDX_W  = RLC_NODE_IDX_W + 1;
   localparam int INTERP_W   = RLC_NODE_W + 2;
-  localparam int AGE_W      = 2;
+  localparam int AGE_W      = $clog2(RLC_TICK_CYCLES);
 
   // A word waits at most MEAS_LAT + 1 cycles, and words are four cycles apart
   localparam int WORD_DEPTH = (2 ** RLC_MEAS_LAT_W) / RLC_TICK_CYCLES;

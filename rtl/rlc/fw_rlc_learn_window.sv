@@ -283,7 +283,7 @@ module fw_rlc_learn_window
   else $error("fw_rlc_learn_window: ramp start passed its cycle");
 
   a_rec_profile : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> (32'(i_profile) < NUM_PROFILES))
+    i_start |-> (int'(i_profile) < NUM_PROFILES))
   else $error("fw_rlc_learn_window: learned ramp of a profile the build lacks");
 
   a_window_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
