@@ -28,6 +28,7 @@ module fw_csync_rx
   localparam int LONG_CYCLES = LONGEST / 512;
   localparam int LONG_ONES = (LONGEST % 512) / 64;
   localparam int HIGH_W = $clog2(LONG_CYCLES + 1);
+  localparam int WAKE_W = 2;
 
   // ==========================================================================
   // Stage 1: sampler vector and edge reading
@@ -35,7 +36,7 @@ module fw_csync_rx
 
   logic [THERM_W-1:0] therm_r;
   logic               last_r;
-  logic [        1:0] wake_r;
+  logic [ WAKE_W-1:0] wake_r;
   logic               edge_rise;
   logic               edge_fall;
   logic [ ONES_W-1:0] ones;
@@ -50,11 +51,11 @@ module fw_csync_rx
     if (!i_rst_n) begin
       therm_r <= '1;
       last_r  <= 1'b1;
-      wake_r  <= 2'b01;
+      wake_r  <= WAKE_W'(1);
     end else begin
       therm_r <= i_therm;
       last_r  <= therm_r[THERM_W-1];
-      wake_r  <= {wake_r[0], 1'b0};
+      wake_r  <= {wake_r[WAKE_W-2:0], 1'b0};
     end
   end
 
@@ -126,7 +127,7 @@ module fw_csync_rx
   // as an early edge in that vector. held_r is set a cycle sooner than high_r
   // would be, so its count starts at zero. It never makes a symbol, and only
   // the stuck limit can report the pulse.
-  assign reset_high = wake_r[1] && therm_r[THERM_W-1];
+  assign reset_high = wake_r[WAKE_W-1] && therm_r[THERM_W-1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
