@@ -46,7 +46,7 @@ module fw_csync_round
   localparam int SLOT_BITS = SLOT_CYCLE_W + FRAC_W;
   localparam int UP_GUARD_W = 2;
   localparam int UP_W = SLOT_BITS + SLOT_W + UP_GUARD_W;
-  localparam int ROUNDS_W = $bits(i_cfg.rounds);
+  localparam int ROUNDS_LEFT_W = $bits(i_cfg.rounds);
   localparam int SWEEP_TAPS = 8;
   localparam int SWEEP_W = $clog2(SWEEP_TAPS);
   localparam int ECHO_CYCLE_W = 8;
@@ -67,19 +67,19 @@ module fw_csync_round
   // Round sequence
   // ==========================================================================
 
-  logic                          active_r;
-  logic signed [       RT_W-1:0] time_r;
-  logic        [    CYCLE_W-1:0] grid_r;
-  logic        [UP_W-FRAC_W-1:0] window_base_r;
-  logic        [   ROUNDS_W-1:0] rounds_left_r;
-  logic                          take;
-  logic                          at_end;
-  logic                          repeat_round;
-  logic                          final_err_up;
-  logic                          final_err_dn;
-  logic        [    INDEX_W-1:0] up_next_r;
-  logic                          err_up_r;
-  logic                          err_dn_r;
+  logic                            active_r;
+  logic signed [         RT_W-1:0] time_r;
+  logic        [      CYCLE_W-1:0] grid_r;
+  logic        [  UP_W-FRAC_W-1:0] window_base_r;
+  logic        [ROUNDS_LEFT_W-1:0] rounds_left_r;
+  logic                            take;
+  logic                            at_end;
+  logic                            repeat_round;
+  logic                            final_err_up;
+  logic                            final_err_dn;
+  logic        [      INDEX_W-1:0] up_next_r;
+  logic                            err_up_r;
+  logic                            err_dn_r;
 
   assign take         = !active_r && i_start_pending && !i_abort;
   assign at_end       = active_r && !i_abort && (time_r == RT_W'(ROUND_END - 1));
