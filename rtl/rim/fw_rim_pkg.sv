@@ -40,6 +40,7 @@ package fw_rim_pkg;
   localparam int RIM_MODE_W         = 2;
   localparam int RIM_APB_ADDR_W     = 12;
   localparam int RIM_APB_DATA_W     = 32;
+  localparam int RIM_APB_WORD_LSB   = $clog2(RIM_APB_DATA_W / 8);
 
   // ==========================================================================
   // Timing constants
@@ -72,10 +73,10 @@ package fw_rim_pkg;
   // ==========================================================================
 
   typedef enum logic [RIM_MODE_W-1:0] {
-    RIM_MODE_BYPASS   = 2'd0,
-    RIM_MODE_DETECT   = 2'd1,
-    RIM_MODE_SUPPRESS = 2'd2,
-    RIM_MODE_RSVD     = 2'd3
+    RIM_MODE_BYPASS   = RIM_MODE_W'(0),
+    RIM_MODE_DETECT   = RIM_MODE_W'(1),
+    RIM_MODE_SUPPRESS = RIM_MODE_W'(2),
+    RIM_MODE_RSVD     = RIM_MODE_W'(3)
   } rim_mode_e;
 
   // ==========================================================================
@@ -112,9 +113,11 @@ package fw_rim_pkg;
 
   localparam logic [RIM_APB_ADDR_W-1:0] RIM_REG_LEVEL       = 12'h080;
 
-  localparam logic [15:0]               RIM_ID_MAGIC        = 16'h5249;
-  localparam logic [7:0]                RIM_ID_MAJOR        = 8'h01;
-  localparam logic [7:0]                RIM_ID_MINOR        = 8'h01;
+  localparam int                        RIM_ID_MAGIC_W      = 16;
+  localparam int                        RIM_VERSION_W       = 8;
+  localparam logic [RIM_ID_MAGIC_W-1:0] RIM_ID_MAGIC        = 16'h5249;
+  localparam logic [RIM_VERSION_W-1:0]  RIM_ID_MAJOR        = 8'h01;
+  localparam logic [RIM_VERSION_W-1:0]  RIM_ID_MINOR        = 8'h01;
 
   // ==========================================================================
   // Register fields
@@ -123,6 +126,7 @@ package fw_rim_pkg;
   localparam int RIM_DETECT_JOINT       = 0;
   localparam int RIM_DETECT_VOTES_LSB   = 4;
   localparam int RIM_DETECT_ORDER_LSB   = 8;
+  localparam int RIM_DETECT_ORDER_W     = 2;
   localparam int RIM_LEVEL_SHIFT_LSB    = 0;
   localparam int RIM_LEVEL_CARRY        = 8;
   localparam int RIM_MASK_PRE_LSB       = 0;

@@ -47,36 +47,39 @@ module fw_rim_regs
   // Types and constants
   // ==========================================================================
 
-  typedef enum logic [4:0] {
-    SEL_NONE        = 5'd0,
-    SEL_ID          = 5'd1,
-    SEL_BUILD       = 5'd2,
-    SEL_MODE        = 5'd3,
-    SEL_CH_EN       = 5'd4,
-    SEL_DETECT      = 5'd5,
-    SEL_LEVEL_CTRL  = 5'd6,
-    SEL_LEVEL_INIT  = 5'd7,
-    SEL_THR_MULT    = 5'd8,
-    SEL_THR_FLOOR   = 5'd9,
-    SEL_CLIP_LEVEL  = 5'd10,
-    SEL_MASK        = 5'd11,
-    SEL_HEAVY_LIMIT = 5'd12,
-    SEL_APPLY       = 5'd13,
-    SEL_STATUS      = 5'd14,
-    SEL_IRQ_STATUS  = 5'd15,
-    SEL_IRQ_EN      = 5'd16,
-    SEL_COUNTER     = 5'd17,
-    SEL_RPT_MASKED  = 5'd18,
-    SEL_RPT_BURSTS  = 5'd19,
-    SEL_RPT_FLAGS   = 5'd20,
-    SEL_LEVEL       = 5'd21
+  localparam int SEL_W   = 5;
+  localparam int STATE_W = 2;
+
+  typedef enum logic [SEL_W-1:0] {
+    SEL_NONE        = SEL_W'(0),
+    SEL_ID          = SEL_W'(1),
+    SEL_BUILD       = SEL_W'(2),
+    SEL_MODE        = SEL_W'(3),
+    SEL_CH_EN       = SEL_W'(4),
+    SEL_DETECT      = SEL_W'(5),
+    SEL_LEVEL_CTRL  = SEL_W'(6),
+    SEL_LEVEL_INIT  = SEL_W'(7),
+    SEL_THR_MULT    = SEL_W'(8),
+    SEL_THR_FLOOR   = SEL_W'(9),
+    SEL_CLIP_LEVEL  = SEL_W'(10),
+    SEL_MASK        = SEL_W'(11),
+    SEL_HEAVY_LIMIT = SEL_W'(12),
+    SEL_APPLY       = SEL_W'(13),
+    SEL_STATUS      = SEL_W'(14),
+    SEL_IRQ_STATUS  = SEL_W'(15),
+    SEL_IRQ_EN      = SEL_W'(16),
+    SEL_COUNTER     = SEL_W'(17),
+    SEL_RPT_MASKED  = SEL_W'(18),
+    SEL_RPT_BURSTS  = SEL_W'(19),
+    SEL_RPT_FLAGS   = SEL_W'(20),
+    SEL_LEVEL       = SEL_W'(21)
   } sel_e;
 
-  typedef enum logic [1:0] {
-    APB_IDLE   = 2'd0,
-    APB_ACCESS = 2'd1,
-    APB_DATA   = 2'd2,
-    APB_READY  = 2'd3
+  typedef enum logic [STATE_W-1:0] {
+    APB_IDLE   = STATE_W'(0),
+    APB_ACCESS = STATE_W'(1),
+    APB_DATA   = STATE_W'(2),
+    APB_READY  = STATE_W'(3)
   } apb_state_e;
 
   // Counters in address order from CHIRP_COUNT
@@ -90,14 +93,15 @@ module fw_rim_regs
   localparam int HIGH_W       = RIM_COUNT_W - RIM_RPT_W;
 
   // verilog_format: off
-  localparam int          WORD_W         = 3;
-  localparam int          LEVEL_IDX_W    = 2;
-  localparam int          DIFF_ORDER_W   = 2;
-  localparam int          REG_WAIT       = 2;
-  localparam logic [31:0] ID_WORD        = {RIM_ID_MAGIC, RIM_ID_MAJOR, RIM_ID_MINOR};
-  localparam logic [31:0] BUILD_WORD     = 32'(NUM_RX);
-  localparam logic [3:0]  FULL_STROBE    = 4'hF;
-  localparam logic [11:0] LEVEL_END      = RIM_REG_LEVEL + 12'(4 * RIM_MAX_RX);
+  localparam int                        WORD_W       = 3;
+  localparam int                        LEVEL_IDX_W  = $clog2(RIM_MAX_RX);
+  localparam int                        DIFF_ORDER_W = RIM_DETECT_ORDER_W;
+  localparam int                        REG_WAIT     = 2;
+  localparam int                        LEVEL_BYTES  = 4 * RIM_MAX_RX;
+  localparam logic [RIM_APB_DATA_W-1:0] ID_WORD      = {RIM_ID_MAGIC, RIM_ID_MAJOR, RIM_ID_MINOR};
+  localparam logic [RIM_APB_DATA_W-1:0] BUILD_WORD   = RIM_APB_DATA_W'(NUM_RX);
+  localparam logic [3:0]                FULL_STROBE  = 4'hF;
+  localparam logic [RIM_APB_ADDR_W-1:0] LEVEL_END    = RIM_REG_LEVEL + RIM_APB_ADDR_W'(LEVEL_BYTES);
   // verilog_format: on
 
   // ==========================================================================
@@ -114,7 +118,7 @@ module fw_rim_regs
 
   always_comb begin
     decode_sel = SEL_NONE;
-    if (i_paddr[1:0] == 2'b00) begin
+    if (i_paddr[RIM_APB_WORD_LSB-1:0] == '0) begin
       if ((i_paddr >= RIM_REG_LEVEL) && (i_paddr < LEVEL_END)) begin
         decode_sel = SEL_LEVEL;
       end else begin
@@ -233,7 +237,7 @@ module fw_rim_regs
           if (setup) begin
             state_r          <= APB_ACCESS;
             sel_r            <= decode_sel;
-            word_r           <= i_paddr[2+:WORD_W];
+            word_r           <= i_paddr[RIM_APB_WORD_LSB+:WORD_W];
             write_r          <= i_pwrite;
             fixed_error_r    <= (decode_sel == SEL_NONE)
                              || (i_pwrite && (decode_read_only || decode_bad_value
@@ -512,7 +516,8 @@ module fw_rim_regs
     detect_word                                        = '0;
     detect_word[RIM_DETECT_JOINT]                      = shadow_r.joint;
     detect_word[RIM_DETECT_VOTES_LSB+:RIM_VOTES_W]     = shadow_r.votes;
-    detect_word[RIM_DETECT_ORDER_LSB+:DIFF_ORDER_W]    = shadow_r.diff2 ? 2'd2 : 2'd1;
+    detect_word[RIM_DETECT_ORDER_LSB+:DIFF_ORDER_W]    = shadow_r.diff2 ? DIFF_ORDER_W'(2) :
+                                                                         DIFF_ORDER_W'(1);
 
     level_ctrl_word                                    = '0;
     level_ctrl_word[RIM_LEVEL_SHIFT_LSB+:RIM_SHIFT_W]  = shadow_r.level_shift;
@@ -541,7 +546,7 @@ module fw_rim_regs
     level_word = '0;
     for (int c = 0; c < NUM_RX; c++) begin
       if (word_r[LEVEL_IDX_W-1:0] == LEVEL_IDX_W'(c)) begin
-        level_word = 32'(i_level[c]);
+        level_word = RIM_APB_DATA_W'(i_level[c]);
       end
     end
   end
@@ -550,22 +555,22 @@ module fw_rim_regs
     case (sel_r)
       SEL_ID:          read_word = ID_WORD;
       SEL_BUILD:       read_word = BUILD_WORD;
-      SEL_MODE:        read_word = 32'(shadow_r.mode);
-      SEL_CH_EN:       read_word = 32'(shadow_r.ch_en);
+      SEL_MODE:        read_word = RIM_APB_DATA_W'(shadow_r.mode);
+      SEL_CH_EN:       read_word = RIM_APB_DATA_W'(shadow_r.ch_en);
       SEL_DETECT:      read_word = detect_word;
       SEL_LEVEL_CTRL:  read_word = level_ctrl_word;
-      SEL_LEVEL_INIT:  read_word = 32'(shadow_r.level_init);
-      SEL_THR_MULT:    read_word = 32'(shadow_r.thr_mult);
-      SEL_THR_FLOOR:   read_word = 32'(shadow_r.thr_floor);
-      SEL_CLIP_LEVEL:  read_word = 32'(shadow_r.clip_level);
+      SEL_LEVEL_INIT:  read_word = RIM_APB_DATA_W'(shadow_r.level_init);
+      SEL_THR_MULT:    read_word = RIM_APB_DATA_W'(shadow_r.thr_mult);
+      SEL_THR_FLOOR:   read_word = RIM_APB_DATA_W'(shadow_r.thr_floor);
+      SEL_CLIP_LEVEL:  read_word = RIM_APB_DATA_W'(shadow_r.clip_level);
       SEL_MASK:        read_word = mask_word;
-      SEL_HEAVY_LIMIT: read_word = 32'(shadow_r.heavy_limit);
+      SEL_HEAVY_LIMIT: read_word = RIM_APB_DATA_W'(shadow_r.heavy_limit);
       SEL_STATUS:      read_word = status_word;
-      SEL_IRQ_STATUS:  read_word = 32'(irq_status_r);
-      SEL_IRQ_EN:      read_word = 32'(irq_en_r);
+      SEL_IRQ_STATUS:  read_word = RIM_APB_DATA_W'(irq_status_r);
+      SEL_IRQ_EN:      read_word = RIM_APB_DATA_W'(irq_en_r);
       SEL_COUNTER:     read_word = count_word;
-      SEL_RPT_MASKED:  read_word = 32'(rpt_masked_r);
-      SEL_RPT_BURSTS:  read_word = 32'(rpt_bursts_r);
+      SEL_RPT_MASKED:  read_word = RIM_APB_DATA_W'(rpt_masked_r);
+      SEL_RPT_BURSTS:  read_word = RIM_APB_DATA_W'(rpt_bursts_r);
       SEL_RPT_FLAGS:   read_word = rpt_flags_word;
       SEL_LEVEL:       read_word = level_word;
       default:         read_word = '0;
