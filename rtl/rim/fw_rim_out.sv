@@ -38,7 +38,8 @@ module fw_rim_out
   // because synthesis builds its final adders as ripple chains.
   localparam int MULT_W     = RIM_SMP_W + 2;
   localparam int SUM_W      = RIM_SMP_W + RIM_WEIGHT_W;
-  localparam int NUM_DIGITS = (RIM_WEIGHT_W + 1) / 2;
+  localparam int DIGIT_W    = 2;
+  localparam int NUM_DIGITS = (RIM_WEIGHT_W + 1) / DIGIT_W;
   localparam int NUM_ROWS   = NUM_DIGITS + 1;
   localparam int SPLIT      = RIM_WEIGHT_W;
 
@@ -77,18 +78,18 @@ module fw_rim_out
   function automatic word_t [NUM_ROWS-1:0] rows_of(input sample_t                 x,
                                                    input multiple_t               triple,
                                                    input logic [RIM_WEIGHT_W-1:0] w);
-    logic [2*NUM_DIGITS-1:0] digits;
-    multiple_t               multiple;
-    word_t [NUM_ROWS-1:0]    rows;
-    digits = (2 * NUM_DIGITS)'(w);
+    logic [DIGIT_W*NUM_DIGITS-1:0] digits;
+    multiple_t                     multiple;
+    word_t [NUM_ROWS-1:0]          rows;
+    digits = (DIGIT_W * NUM_DIGITS)'(w);
     for (int k = 0; k < NUM_DIGITS; k++) begin
-      case (digits[2*k+:2])
-        2'd0:    multiple = '0;
-        2'd1:    multiple = MULT_W'(x);
-        2'd2:    multiple = MULT_W'(x) <<< 1;
-        default: multiple = triple;
+      case (digits[DIGIT_W*k+:DIGIT_W])
+        DIGIT_W'(0): multiple = '0;
+        DIGIT_W'(1): multiple = MULT_W'(x);
+        DIGIT_W'(2): multiple = MULT_W'(x) <<< 1;
+        default:     multiple = triple;
       endcase
-      rows[k] = SUM_W'(multiple) << (2 * k);
+      rows[k] = SUM_W'(multiple) << (DIGIT_W * k);
     end
     rows[NUM_DIGITS] = ROUND;
     return rows;
