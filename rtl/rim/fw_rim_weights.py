@@ -10,8 +10,12 @@ import sys
 
 TAPERS = (4, 8, 16, 32)
 WEIGHT_BITS = 15
-TAPER_BITS = 6
-DIST_BITS = 6
+
+# Package widths of the table constants
+TAPER_W = "RIM_TAPER_W"
+DIST_W = "RIM_DIST_W"
+WEIGHT_W = "RIM_WEIGHT_W"
+LABEL_COLUMN = len(f"{DIST_W}'({max(TAPERS)}):")
 
 SCRIPT = "rtl/rim/fw_rim_weights.py"
 DEFAULT_OUT = os.path.join(os.path.dirname(os.path.abspath(__file__)),
@@ -55,12 +59,13 @@ def render():
         "    case (i_taper)",
     ]
     for taper in TAPERS:
-        lines.append(f"      {TAPER_BITS}'d{taper}: begin")
+        lines.append(f"      {TAPER_W}'({taper}): begin")
         lines.append("        case (i_dist)")
         for dist in range(1, taper + 1):
-            label = f"{DIST_BITS}'d{dist}:"
-            lines.append(f"          {label:<8} o_weight = {WEIGHT_BITS}'d{weight(taper, dist)};")
-        lines.append("          default: o_weight = '0;")
+            label = f"{DIST_W}'({dist}):"
+            value = weight(taper, dist)
+            lines.append(f"          {label:<{LABEL_COLUMN}} o_weight = {WEIGHT_W}'({value});")
+        lines.append(f"          {'default:':<{LABEL_COLUMN}} o_weight = '0;")
         lines.append("        endcase")
         lines.append("      end")
     lines += [

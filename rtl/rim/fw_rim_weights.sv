@@ -20,84 +20,84 @@ module fw_rim_weights
   always_comb begin
     o_weight = '0;
     case (i_taper)
-      6'd4: begin
+      RIM_TAPER_W'(4): begin
         case (i_dist)
-          6'd1:    o_weight = 15'd3129;
-          6'd2:    o_weight = 15'd11321;
-          6'd3:    o_weight = 15'd21447;
-          6'd4:    o_weight = 15'd29639;
-          default: o_weight = '0;
+          RIM_DIST_W'(1):  o_weight = RIM_WEIGHT_W'(3129);
+          RIM_DIST_W'(2):  o_weight = RIM_WEIGHT_W'(11321);
+          RIM_DIST_W'(3):  o_weight = RIM_WEIGHT_W'(21447);
+          RIM_DIST_W'(4):  o_weight = RIM_WEIGHT_W'(29639);
+          default:         o_weight = '0;
         endcase
       end
-      6'd8: begin
+      RIM_TAPER_W'(8): begin
         case (i_dist)
-          6'd1:    o_weight = 15'd988;
-          6'd2:    o_weight = 15'd3833;
-          6'd3:    o_weight = 15'd8192;
-          6'd4:    o_weight = 15'd13539;
-          6'd5:    o_weight = 15'd19229;
-          6'd6:    o_weight = 15'd24576;
-          6'd7:    o_weight = 15'd28935;
-          6'd8:    o_weight = 15'd31780;
-          default: o_weight = '0;
+          RIM_DIST_W'(1):  o_weight = RIM_WEIGHT_W'(988);
+          RIM_DIST_W'(2):  o_weight = RIM_WEIGHT_W'(3833);
+          RIM_DIST_W'(3):  o_weight = RIM_WEIGHT_W'(8192);
+          RIM_DIST_W'(4):  o_weight = RIM_WEIGHT_W'(13539);
+          RIM_DIST_W'(5):  o_weight = RIM_WEIGHT_W'(19229);
+          RIM_DIST_W'(6):  o_weight = RIM_WEIGHT_W'(24576);
+          RIM_DIST_W'(7):  o_weight = RIM_WEIGHT_W'(28935);
+          RIM_DIST_W'(8):  o_weight = RIM_WEIGHT_W'(31780);
+          default:         o_weight = '0;
         endcase
       end
-      6'd16: begin
+      RIM_TAPER_W'(16): begin
         case (i_dist)
-          6'd1:    o_weight = 15'd279;
-          6'd2:    o_weight = 15'd1106;
-          6'd3:    o_weight = 15'd2454;
-          6'd4:    o_weight = 15'd4276;
-          6'd5:    o_weight = 15'd6510;
-          6'd6:    o_weight = 15'd9081;
-          6'd7:    o_weight = 15'd11900;
-          6'd8:    o_weight = 15'd14872;
-          6'd9:    o_weight = 15'd17896;
-          6'd10:   o_weight = 15'd20868;
-          6'd11:   o_weight = 15'd23687;
-          6'd12:   o_weight = 15'd26258;
-          6'd13:   o_weight = 15'd28492;
-          6'd14:   o_weight = 15'd30314;
-          6'd15:   o_weight = 15'd31662;
-          6'd16:   o_weight = 15'd32489;
-          default: o_weight = '0;
+          RIM_DIST_W'(1):  o_weight = RIM_WEIGHT_W'(279);
+          RIM_DIST_W'(2):  o_weight = RIM_WEIGHT_W'(1106);
+          RIM_DIST_W'(3):  o_weight = RIM_WEIGHT_W'(2454);
+          RIM_DIST_W'(4):  o_weight = RIM_WEIGHT_W'(4276);
+          RIM_DIST_W'(5):  o_weight = RIM_WEIGHT_W'(6510);
+          RIM_DIST_W'(6):  o_weight = RIM_WEIGHT_W'(9081);
+          RIM_DIST_W'(7):  o_weight = RIM_WEIGHT_W'(11900);
+          RIM_DIST_W'(8):  o_weight = RIM_WEIGHT_W'(14872);
+          RIM_DIST_W'(9):  o_weight = RIM_WEIGHT_W'(17896);
+          RIM_DIST_W'(10): o_weight = RIM_WEIGHT_W'(20868);
+          RIM_DIST_W'(11): o_weight = RIM_WEIGHT_W'(23687);
+          RIM_DIST_W'(12): o_weight = RIM_WEIGHT_W'(26258);
+          RIM_DIST_W'(13): o_weight = RIM_WEIGHT_W'(28492);
+          RIM_DIST_W'(14): o_weight = RIM_WEIGHT_W'(30314);
+          RIM_DIST_W'(15): o_weight = RIM_WEIGHT_W'(31662);
+          RIM_DIST_W'(16): o_weight = RIM_WEIGHT_W'(32489);
+          default:         o_weight = '0;
         endcase
       end
-      6'd32: begin
+      RIM_TAPER_W'(32): begin
         case (i_dist)
-          6'd1:    o_weight = 15'd74;
-          6'd2:    o_weight = 15'd296;
-          6'd3:    o_weight = 15'd664;
-          6'd4:    o_weight = 15'd1174;
-          6'd5:    o_weight = 15'd1821;
-          6'd6:    o_weight = 15'd2601;
-          6'd7:    o_weight = 15'd3505;
-          6'd8:    o_weight = 15'd4526;
-          6'd9:    o_weight = 15'd5655;
-          6'd10:   o_weight = 15'd6880;
-          6'd11:   o_weight = 15'd8192;
-          6'd12:   o_weight = 15'd9578;
-          6'd13:   o_weight = 15'd11025;
-          6'd14:   o_weight = 15'd12521;
-          6'd15:   o_weight = 15'd14052;
-          6'd16:   o_weight = 15'd15604;
-          6'd17:   o_weight = 15'd17164;
-          6'd18:   o_weight = 15'd18716;
-          6'd19:   o_weight = 15'd20247;
-          6'd20:   o_weight = 15'd21743;
-          6'd21:   o_weight = 15'd23190;
-          6'd22:   o_weight = 15'd24576;
-          6'd23:   o_weight = 15'd25888;
-          6'd24:   o_weight = 15'd27113;
-          6'd25:   o_weight = 15'd28242;
-          6'd26:   o_weight = 15'd29263;
-          6'd27:   o_weight = 15'd30167;
-          6'd28:   o_weight = 15'd30947;
-          6'd29:   o_weight = 15'd31594;
-          6'd30:   o_weight = 15'd32104;
-          6'd31:   o_weight = 15'd32472;
-          6'd32:   o_weight = 15'd32694;
-          default: o_weight = '0;
+          RIM_DIST_W'(1):  o_weight = RIM_WEIGHT_W'(74);
+          RIM_DIST_W'(2):  o_weight = RIM_WEIGHT_W'(296);
+          RIM_DIST_W'(3):  o_weight = RIM_WEIGHT_W'(664);
+          RIM_DIST_W'(4):  o_weight = RIM_WEIGHT_W'(1174);
+          RIM_DIST_W'(5):  o_weight = RIM_WEIGHT_W'(1821);
+          RIM_DIST_W'(6):  o_weight = RIM_WEIGHT_W'(2601);
+          RIM_DIST_W'(7):  o_weight = RIM_WEIGHT_W'(3505);
+          RIM_DIST_W'(8):  o_weight = RIM_WEIGHT_W'(4526);
+          RIM_DIST_W'(9):  o_weight = RIM_WEIGHT_W'(5655);
+          RIM_DIST_W'(10): o_weight = RIM_WEIGHT_W'(6880);
+          RIM_DIST_W'(11): o_weight = RIM_WEIGHT_W'(8192);
+          RIM_DIST_W'(12): o_weight = RIM_WEIGHT_W'(9578);
+          RIM_DIST_W'(13): o_weight = RIM_WEIGHT_W'(11025);
+          RIM_DIST_W'(14): o_weight = RIM_WEIGHT_W'(12521);
+          RIM_DIST_W'(15): o_weight = RIM_WEIGHT_W'(14052);
+          RIM_DIST_W'(16): o_weight = RIM_WEIGHT_W'(15604);
+          RIM_DIST_W'(17): o_weight = RIM_WEIGHT_W'(17164);
+          RIM_DIST_W'(18): o_weight = RIM_WEIGHT_W'(18716);
+          RIM_DIST_W'(19): o_weight = RIM_WEIGHT_W'(20247);
+          RIM_DIST_W'(20): o_weight = RIM_WEIGHT_W'(21743);
+          RIM_DIST_W'(21): o_weight = RIM_WEIGHT_W'(23190);
+          RIM_DIST_W'(22): o_weight = RIM_WEIGHT_W'(24576);
+          RIM_DIST_W'(23): o_weight = RIM_WEIGHT_W'(25888);
+          RIM_DIST_W'(24): o_weight = RIM_WEIGHT_W'(27113);
+          RIM_DIST_W'(25): o_weight = RIM_WEIGHT_W'(28242);
+          RIM_DIST_W'(26): o_weight = RIM_WEIGHT_W'(29263);
+          RIM_DIST_W'(27): o_weight = RIM_WEIGHT_W'(30167);
+          RIM_DIST_W'(28): o_weight = RIM_WEIGHT_W'(30947);
+          RIM_DIST_W'(29): o_weight = RIM_WEIGHT_W'(31594);
+          RIM_DIST_W'(30): o_weight = RIM_WEIGHT_W'(32104);
+          RIM_DIST_W'(31): o_weight = RIM_WEIGHT_W'(32472);
+          RIM_DIST_W'(32): o_weight = RIM_WEIGHT_W'(32694);
+          default:         o_weight = '0;
         endcase
       end
       default: o_weight = '0;
