@@ -129,11 +129,11 @@ module fw_ram_2p #(
   if (DEPTH < (1 << ADDR_W)) begin : g_range_check
     // verilog_format: off
     a_waddr_range : assert property (@(posedge i_clk)
-      i_we |-> (32'(i_waddr) < DEPTH))
+      i_we |-> (int'(i_waddr) < DEPTH))
     else $error("fw_ram_2p: write address %0d out of range", i_waddr);
 
     a_raddr_range : assert property (@(posedge i_clk)
-      i_re |-> (32'(i_raddr) < DEPTH))
+      i_re |-> (int'(i_raddr) < DEPTH))
     else $error("fw_ram_2p: read address %0d out of range", i_raddr);
     // verilog_format: on
   end
