@@ -268,7 +268,7 @@ FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
 TOOLS        := verilator verilator_coverage slang sby yosys python3 shuf $(FLOW_TOOLS)
 
 .PHONY: all check-tools lint test sweep elab mutants coverage formal idle synth synth-block pnr coverage-block \
-        pnr-build clean
+        pnr-build equiv-base equiv-base-build clean
 
 all: lint test elab mutants
 
@@ -315,11 +315,12 @@ check = log=build/$(1)/$(2).log; \
 summary = echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 # A step whose input is missing fails like any other, so nothing is skipped
+STEP_TARGET ?= pnr
 pnr_step = start=$$SECONDS; log=$(PNR_DIR)/$(1).log; \
            if { $(2); } > $$log 2>&1; then \
-             echo "PASS     pnr $(1) ($$((SECONDS - start)) s)"; passed=$$((passed + 1)); \
+             echo "PASS     $(STEP_TARGET) $(1) ($$((SECONDS - start)) s)"; passed=$$((passed + 1)); \
            else \
-             tail -20 $$log; echo "FAIL     pnr $(1) (see $$log)"; \
+             tail -20 $$log; echo "FAIL     $(STEP_TARGET) $(1) (see $$log)"; \
              failed=$$((failed + 1)); \
            fi;
 
@@ -475,6 +476,37 @@ pnr-build:
 	$(call pnr_step,gate_smoke_routed,$(call gate_smoke,$(LAYOUT_RESULTS)/6_final.v,routed)) \
 	$(call pnr_step,gate_reset_routed,$(call gate_reset,$(LAYOUT_RESULTS)/6_final.v,routed)) \
 	test -f $(SIGNOFF) && cat $(SIGNOFF); \
+	$(summary)
+
+# Outside CI: the RTL of every build proved equal to that of an earlier
+# revision, for changes that must keep behaviour. The current RTL is
+# synthesized, and the netlist is proved equal to the current RTL and to the
+# RTL of EQUIV_BASE.
+EQUIV_BASE      ?= HEAD
+EQUIV_BUILDS    ?= $(PNR_BUILDS)
+EQUIV_BASE_DIR  := build/equiv_base
+EQUIV_BASE_TREE := $(EQUIV_BASE_DIR)/tree
+
+equiv-base:
+	@rm -rf $(EQUIV_BASE_DIR); mkdir -p $(EQUIV_BASE_TREE); \
+	git archive $(EQUIV_BASE) rtl | tar -x -C $(EQUIV_BASE_TREE) || exit 1; \
+	status=0; \
+	for build in $(EQUIV_BUILDS); do \
+	  case $$build in rlc_*) block="$(RLC_BLOCK)" ;; rim_*) block="$(RIM_BLOCK)" ;; *) block="" ;; esac; \
+	  $(MAKE) --no-print-directory equiv-base-build PNR_BUILD=$$build \
+	    PNR_DIR=$(EQUIV_BASE_DIR)/$$build $$block || status=1; \
+	done; \
+	exit $$status
+
+equiv-base-build: STEP_TARGET := equiv-base
+equiv-base-build: BASE_ROOT   := $(abspath $(EQUIV_BASE_TREE))
+equiv-base-build: BASE_STAGES  = $(PNR_DIR)/equiv/in/stages
+equiv-base-build:
+	@mkdir -p $(PNR_DIR)/synth; passed=0; failed=0; \
+	echo "build $(PNR_BUILD) of $(TOP) against $(EQUIV_BASE)"; \
+	$(call pnr_step,synth,$(PNR_SYNTH_CMD)) \
+	$(call pnr_step,equiv_current,$(call EQUIV_RUN,$(PNR_DIR)/equiv,$(PNR_NETLIST),.,)) \
+	$(call pnr_step,equiv_base,$(call EQUIV_RUN,$(PNR_DIR)/equiv_base,$(PNR_NETLIST),$(BASE_ROOT),$(BASE_STAGES))) \
 	$(summary)
 
 clean:
