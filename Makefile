@@ -488,7 +488,8 @@ EQUIV_BASE_DIR  := build/equiv_base
 EQUIV_BASE_TREE := $(EQUIV_BASE_DIR)/tree
 
 equiv-base:
-	@rm -rf $(EQUIV_BASE_DIR); mkdir -p $(EQUIV_BASE_TREE); \
+	@rm -rf $(EQUIV_BASE_TREE) $(addprefix $(EQUIV_BASE_DIR)/,$(EQUIV_BUILDS)); \
+	mkdir -p $(EQUIV_BASE_TREE); \
 	git archive $(EQUIV_BASE) rtl | tar -x -C $(EQUIV_BASE_TREE) || exit 1; \
 	status=0; \
 	for build in $(EQUIV_BUILDS); do \
