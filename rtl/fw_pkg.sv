@@ -19,6 +19,8 @@ package fw_pkg;
   localparam int TABLE_IDX_W   = 9;
   localparam int POSITION_W    = 3;
   localparam int SUBFRAME_W    = 2;
+  localparam int FRAME_IDX_W   = 8;
+  localparam int CHIRP_IDX_W   = 32;
 
   localparam int FCW_W         = 32;
   localparam int ACC_W         = 48;
@@ -35,17 +37,27 @@ package fw_pkg;
   localparam int LAT_W         = 16;
   localparam int APB_ADDR_W    = 13;
   localparam int APB_DATA_W    = 32;
+  localparam int APB_WORD_LSB  = $clog2(APB_DATA_W / 8);
   localparam int THERM_W       = 8;
   localparam int CODE_W        = 6;
   localparam int PHI_W         = 9;
   localparam int DELAY_W       = 16;
   localparam int COUNT_W       = 32;
+  localparam int PERIOD_W      = 32;
+  localparam int SF_START_W    = 16;
+  localparam int SF_COUNT_W    = 16;
+  localparam int BURST_IDLE_W  = 32;
+  localparam int ROUNDS_W      = 4;
+  localparam int IDLE_MIN_W    = 24;
+  localparam int TS_LEVEL_W    = 5;
+  localparam int ENTRY_RSVD_W  = APB_DATA_W - 2 * MAX_TX - PROFILE_IDX_W;
 
   // ==========================================================================
   // Timing constants
   // ==========================================================================
 
   localparam int TICK_CYCLES   = 4;
+  localparam int TICK_PHASE_W  = $clog2(TICK_CYCLES);
   localparam int SYNC_ALLOW    = 3;
   localparam int PROBE_SLOT    = 32;
   localparam int HOP_CYCLES    = 32;
@@ -59,23 +71,26 @@ package fw_pkg;
   // ==========================================================================
 
   localparam int NUM_DOMAINS   = 4;
+  localparam int DOMAIN_W      = $clog2(NUM_DOMAINS);
 
-  typedef enum logic [1:0] {
-    DOM_PLL = 2'd0,
-    DOM_TX  = 2'd1,
-    DOM_RX  = 2'd2,
-    DOM_ADC = 2'd3
+  typedef enum logic [DOMAIN_W-1:0] {
+    DOM_PLL = DOMAIN_W'(0),
+    DOM_TX  = DOMAIN_W'(1),
+    DOM_RX  = DOMAIN_W'(2),
+    DOM_ADC = DOMAIN_W'(3)
   } domain_e;
 
   // ==========================================================================
   // Cascade roles
   // ==========================================================================
 
-  typedef enum logic [1:0] {
-    ROLE_SINGLE = 2'd0,
-    ROLE_MASTER = 2'd1,
-    ROLE_SLAVE  = 2'd2,
-    ROLE_RSVD   = 2'd3
+  localparam int ROLE_W        = 2;
+
+  typedef enum logic [ROLE_W-1:0] {
+    ROLE_SINGLE = ROLE_W'(0),
+    ROLE_MASTER = ROLE_W'(1),
+    ROLE_SLAVE  = ROLE_W'(2),
+    ROLE_RSVD   = ROLE_W'(3)
   } role_e;
 
   // ==========================================================================
@@ -136,26 +151,56 @@ package fw_pkg;
 
   localparam logic [APB_ADDR_W-1:0] REG_SF_BASE        = 13'h100;
   localparam int                    SF_STRIDE          = 16;
-  localparam logic [3:0]            SF_RANGE           = 4'h0;
-  localparam logic [3:0]            SF_REPEAT          = 4'h4;
-  localparam logic [3:0]            SF_BURST_IDLE      = 4'h8;
+  localparam int                    SF_ADDR_W          = $clog2(SF_STRIDE);
+  localparam logic [SF_ADDR_W-1:0]  SF_RANGE           = 4'h0;
+  localparam logic [SF_ADDR_W-1:0]  SF_REPEAT          = 4'h4;
+  localparam logic [SF_ADDR_W-1:0]  SF_BURST_IDLE      = 4'h8;
 
   localparam logic [APB_ADDR_W-1:0] REG_PROFILE_BASE   = 13'h400;
   localparam int                    PROFILE_STRIDE     = 32;
-  localparam logic [4:0]            PRF_START          = 5'h00;
-  localparam logic [4:0]            PRF_SLOPE          = 5'h04;
-  localparam logic [4:0]            PRF_TIMING         = 5'h08;
-  localparam logic [4:0]            PRF_ADC            = 5'h0C;
-  localparam logic [4:0]            PRF_RET_SLOPE      = 5'h10;
-  localparam logic [4:0]            PRF_TX             = 5'h14;
-  localparam logic [4:0]            PRF_PH_INIT        = 5'h18;
-  localparam logic [4:0]            PRF_PH_INC         = 5'h1C;
+  localparam int                    PRF_ADDR_W         = $clog2(PROFILE_STRIDE);
+  localparam logic [PRF_ADDR_W-1:0] PRF_START          = 5'h00;
+  localparam logic [PRF_ADDR_W-1:0] PRF_SLOPE          = 5'h04;
+  localparam logic [PRF_ADDR_W-1:0] PRF_TIMING         = 5'h08;
+  localparam logic [PRF_ADDR_W-1:0] PRF_ADC            = 5'h0C;
+  localparam logic [PRF_ADDR_W-1:0] PRF_RET_SLOPE      = 5'h10;
+  localparam logic [PRF_ADDR_W-1:0] PRF_TX             = 5'h14;
+  localparam logic [PRF_ADDR_W-1:0] PRF_PH_INIT        = 5'h18;
+  localparam logic [PRF_ADDR_W-1:0] PRF_PH_INC         = 5'h1C;
 
   localparam logic [APB_ADDR_W-1:0] REG_TABLE_BASE     = 13'h800;
 
-  localparam logic [15:0]           ID_MAGIC           = 16'h4657;
-  localparam logic [7:0]            ID_MAJOR           = 8'h01;
-  localparam logic [7:0]            ID_MINOR           = 8'h00;
+  localparam int                    ID_MAGIC_W         = 16;
+  localparam int                    VERSION_W          = 8;
+  localparam logic [ID_MAGIC_W-1:0] ID_MAGIC           = 16'h4657;
+  localparam logic [VERSION_W-1:0]  ID_MAJOR           = 8'h01;
+  localparam logic [VERSION_W-1:0]  ID_MINOR           = 8'h00;
+
+  // ==========================================================================
+  // Register fields
+  // ==========================================================================
+
+  localparam int HALF_WORD_W        = APB_DATA_W / 2;
+
+  localparam int BUILD_TABLE_W      = 16;
+  localparam int BUILD_PROFILES_W   = 8;
+  localparam int BUILD_DEVICES_W    = 4;
+  localparam int BUILD_TX_W         = 4;
+
+  localparam int CFG_ERR_INDEX_LSB  = 8;
+
+  localparam int FRAME_LAST_SF_LSB  = 4;
+
+  localparam int CSYNC_POSITION_LSB = 4;
+  localparam int CSYNC_LAST         = 8;
+  localparam int CSYNC_AUTO_ROUND   = 9;
+  localparam int CSYNC_ROUNDS_LSB   = 12;
+
+  localparam int TS_LEVEL_LSB       = 8;
+  localparam int TS_STATUS_OVERFLOW = 8;
+
+  localparam int TS_CHIRP_W         = 16;
+  localparam int TS_KIND_W          = 2;
 
   // ==========================================================================
   // CTRL command bits
@@ -188,18 +233,21 @@ package fw_pkg;
   // Commit check rules
   // ==========================================================================
 
-  typedef enum logic [3:0] {
-    RULE_NONE       = 4'd0,
-    RULE_STEPS      = 4'd1,
-    RULE_TX_IDLE    = 4'd2,
-    RULE_RX_IDLE    = 4'd3,
-    RULE_ADC_WINDOW = 4'd4,
-    RULE_SF_RANGE   = 4'd5,
-    RULE_SF_REPEAT  = 4'd6,
-    RULE_ROLE       = 4'd7,
-    RULE_FS_LATENCY = 4'd8,
-    RULE_PERIOD     = 4'd9,
-    RULE_ADC_DIV    = 4'd10
+  localparam int RULE_W        = 4;
+  localparam int ERR_INDEX_W   = 4;
+
+  typedef enum logic [RULE_W-1:0] {
+    RULE_NONE       = RULE_W'(0),
+    RULE_STEPS      = RULE_W'(1),
+    RULE_TX_IDLE    = RULE_W'(2),
+    RULE_RX_IDLE    = RULE_W'(3),
+    RULE_ADC_WINDOW = RULE_W'(4),
+    RULE_SF_RANGE   = RULE_W'(5),
+    RULE_SF_REPEAT  = RULE_W'(6),
+    RULE_ROLE       = RULE_W'(7),
+    RULE_FS_LATENCY = RULE_W'(8),
+    RULE_PERIOD     = RULE_W'(9),
+    RULE_ADC_DIV    = RULE_W'(10)
   } rule_e;
 
   // ==========================================================================
@@ -234,19 +282,19 @@ package fw_pkg;
   } profile_t;
 
   typedef struct packed {
-    logic [15:0]        start;
-    logic [15:0]        len;
-    logic [15:0]        loops;
-    logic [15:0]        bursts;
-    logic [31:0]        burst_idle;
+    logic [SF_START_W-1:0]   start;
+    logic [SF_COUNT_W-1:0]   len;
+    logic [SF_COUNT_W-1:0]   loops;
+    logic [SF_COUNT_W-1:0]   bursts;
+    logic [BURST_IDLE_W-1:0] burst_idle;
   } subframe_t;
 
   typedef struct packed {
-    logic               src_sw;
-    logic               src_trig;
-    logic [1:0]         last_subframe;
-    logic [COUNT_W-1:0] frame_count;
-    logic [31:0]        frame_period;
+    logic                  src_sw;
+    logic                  src_trig;
+    logic [SUBFRAME_W-1:0] last_subframe;
+    logic [COUNT_W-1:0]    frame_count;
+    logic [PERIOD_W-1:0]   frame_period;
   } frame_cfg_t;
 
   typedef struct packed {
@@ -262,7 +310,7 @@ package fw_pkg;
     logic [POSITION_W-1:0] position;
     logic                  last;
     logic                  auto_round;
-    logic [3:0]            rounds;
+    logic [ROUNDS_W-1:0]   rounds;
     logic [CYC16_W-1:0]    fs_latency;
   } csync_cfg_t;
 
@@ -271,17 +319,17 @@ package fw_pkg;
     logic [NUM_DOMAINS-1:0][LAT_W-1:0] off_lat;
     logic [LAT_W-1:0]                  hold_min;
     logic [LAT_W-1:0]                  ack_timeout;
-    logic [23:0]                       deep_idle_min;
+    logic [IDLE_MIN_W-1:0]             deep_idle_min;
     logic                              deep_idle_en;
     logic [NUM_DOMAINS-1:0]            force_on;
   } pwr_cfg_t;
 
   typedef struct packed {
-    logic [TIME_W-1:0]  time_load;
-    logic               ts_frame_en;
-    logic               ts_chirp_en;
-    logic               time_align;
-    logic [4:0]         ts_level;
+    logic [TIME_W-1:0]     time_load;
+    logic                  ts_frame_en;
+    logic                  ts_chirp_en;
+    logic                  time_align;
+    logic [TS_LEVEL_W-1:0] ts_level;
   } tbase_cfg_t;
 
   typedef struct packed {
@@ -298,7 +346,7 @@ package fw_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic [19:0]              rsvd;
+    logic [ENTRY_RSVD_W-1:0]  rsvd;
     logic [MAX_TX-1:0]        bpm;
     logic [MAX_TX-1:0]        tx_en;
     logic [PROFILE_IDX_W-1:0] profile;
@@ -309,7 +357,7 @@ package fw_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic [31:0]              idx;
+    logic [CHIRP_IDX_W-1:0]   idx;
     logic [PROFILE_IDX_W-1:0] profile;
     logic [SUBFRAME_W-1:0]    subframe;
     logic [FT_W-1:0]          t_start;
@@ -376,13 +424,13 @@ package fw_pkg;
   } pwr_status_t;
 
   typedef struct packed {
-    logic [31:0]            time_lo;
-    logic [31:0]            time_hi;
+    logic [APB_DATA_W-1:0]  time_lo;
+    logic [APB_DATA_W-1:0]  time_hi;
     logic [TIME_FRAC_W-1:0] time_frac;
-    logic [31:0]            ts_time_lo;
-    logic [31:0]            ts_time_hi;
-    logic [31:0]            ts_info;
-    logic [4:0]             ts_level;
+    logic [APB_DATA_W-1:0]  ts_time_lo;
+    logic [APB_DATA_W-1:0]  ts_time_hi;
+    logic [APB_DATA_W-1:0]  ts_info;
+    logic [TS_LEVEL_W-1:0]  ts_level;
     logic                   ts_overflow;
   } tbase_status_t;
 
@@ -391,7 +439,7 @@ package fw_pkg;
     logic                   frame_pending;
     logic                   frame_active;
     logic                   stop_pending;
-    logic [31:0]            frames_done;
+    logic [COUNT_W-1:0]     frames_done;
   } sched_status_t;
 
   // ==========================================================================
