@@ -19,7 +19,7 @@ module fw_cfg_check
   output logic                        o_done,
   output logic                        o_pass,
   output rule_e                       o_rule,
-  output logic     [             3:0] o_index
+  output logic     [ ERR_INDEX_W-1:0] o_index
 );
 
   // ==========================================================================
@@ -29,15 +29,18 @@ module fw_cfg_check
   // verilog_format: off
   localparam int PRF_W = PROFILE_IDX_W;
   localparam logic [PRF_W-1:0] LAST_PROFILE = PRF_W'(NUM_PROFILES - 1);
-  localparam int LIMIT_W = TICKS_W + 2;
+  localparam int LIMIT_W = TICKS_W + TICK_PHASE_W;
   localparam int PRODUCT_W = CYC16_W + ADC_DIV_W;
   localparam int HALF_W = CYC16_W / 2;
   localparam int PART_W = HALF_W + ADC_DIV_W;
   localparam int ADC_END_W = PRODUCT_W + 1;
-  localparam int SF_END_W = 17;
-  localparam int NEED_W = 17;
+  localparam int SF_END_W = SF_START_W + 1;
+  localparam int NEED_W = CYC16_W + 1;
   localparam int DOM_LEAD_W = LAT_W + 1;
   localparam int FS_NEED_W = DOM_LEAD_W + 1;
+  localparam int HOP_SHIFT = $clog2(HOP_CYCLES);
+  localparam int PERIOD_HALF_W = PERIOD_W / 2;
+  localparam int CMP_W = NEED_W + TICK_PHASE_W;
   localparam logic [SF_END_W-1:0] TABLE_LIMIT = SF_END_W'(TABLE_DEPTH);
   localparam logic [FS_NEED_W-1:0] FS_BASE = FS_NEED_W'(FS_MARGIN + SYNC_ALLOW);
   // verilog_format: on
@@ -135,14 +138,14 @@ module fw_cfg_check
     if (s1_valid_r) begin
       s2_idx_r        <= s1_idx_r;
       s2_fail_steps_r <= (s1_steps_r < TICKS_W'(MIN_STEPS));
-      s2_fail_tx_r    <= ({s1_idle_r, 2'b00} <= LIMIT_W'(tx_span_r));
-      s2_fail_rx_r    <= ({s1_idle_r, 2'b00} <= LIMIT_W'(rx_span_r));
+      s2_fail_tx_r    <= ({s1_idle_r, TICK_PHASE_W'(0)} <= LIMIT_W'(tx_span_r));
+      s2_fail_rx_r    <= ({s1_idle_r, TICK_PHASE_W'(0)} <= LIMIT_W'(rx_span_r));
       // The 16x8 product does not fit one cycle, so it is formed as two 8x8
       // halves that stage 3 adds to the window start.
       s2_part_lo_r    <= s1_adc_count_r[HALF_W-1:0] * s1_adc_div_r;
       s2_part_hi_r    <= s1_adc_count_r[CYC16_W-1:HALF_W] * s1_adc_div_r;
       s2_adc_start_r  <= s1_adc_start_r;
-      s2_limit_r      <= {s1_steps_r, 2'b00};
+      s2_limit_r      <= {s1_steps_r, TICK_PHASE_W'(0)};
     end
   end
 
@@ -261,7 +264,7 @@ module fw_cfg_check
   role_e                  role;
   logic  [POSITION_W-1:0] position;
   logic  [DOM_LEAD_W-1:0] lead            [NUM_DOMAINS];
-  logic  [          31:0] period;
+  logic  [  PERIOD_W-1:0] period;
 
   assign role     = i_cfg.csync.role;
   assign position = i_cfg.csync.position;
@@ -277,14 +280,14 @@ module fw_cfg_check
 
   always_ff @(posedge i_clk) begin
     fail_role_r <= (role == ROLE_RSVD)
-                || (32'(position) >= MAX_DEV)
+                || (int'(position) >= MAX_DEV)
                 || ((role != ROLE_SLAVE) && (position != '0))
                 || ((role == ROLE_SLAVE) && (position == '0));
 
     // Rule 8 in three steps: pairwise max, final max, then the sum
     lead_max_low_r <= (lead[0] > lead[1]) ? lead[0] : lead[1];
     lead_max_high_r <= (lead[2] > lead[3]) ? lead[2] : lead[3];
-    hop_base_r <= FS_NEED_W'({position, 5'b00000}) + FS_BASE;
+    hop_base_r <= FS_NEED_W'({position, HOP_SHIFT'(0)}) + FS_BASE;
     lead_max_r <= (lead_max_low_r > lead_max_high_r) ? lead_max_low_r : lead_max_high_r;
     hop_base_d_r <= hop_base_r;
     fs_need_r <= hop_base_d_r + FS_NEED_W'(lead_max_r);
@@ -292,8 +295,8 @@ module fw_cfg_check
 
     // 4 x FRAME_PERIOD is 34 bits, so the upper half is tested apart
     fs_span_r <= NEED_W'(FS_GUARD) + NEED_W'(i_cfg.csync.fs_latency);
-    fail_period_r <= (period != '0) && (period[31:16] == '0)
-                  && ({1'b0, period[15:0], 2'b00} <= (NEED_W + 2)'(fs_span_r));
+    fail_period_r <= (period != '0) && (period[PERIOD_W-1:PERIOD_HALF_W] == '0)
+                  && ({1'b0, period[PERIOD_HALF_W-1:0], TICK_PHASE_W'(0)} <= CMP_W'(fs_span_r));
 
     fail_div_r <= (i_cfg.txrx.adc_div == '0);
   end
@@ -302,26 +305,26 @@ module fw_cfg_check
   // Verdict
   // ==========================================================================
 
-  rule_e       verdict_rule;
-  logic  [3:0] verdict_index;
+  rule_e                   verdict_rule;
+  logic  [ERR_INDEX_W-1:0] verdict_index;
 
   always_comb begin
     verdict_rule  = RULE_NONE;
     verdict_index = '0;
     if (found_r) begin
       verdict_rule  = found_rule_r;
-      verdict_index = 4'(found_idx_r);
+      verdict_index = ERR_INDEX_W'(found_idx_r);
     end else begin
       // Walk down so the lowest sub-frame and rule 5 before 6 win
       for (int s = MAX_SUBFRAMES - 1; s >= 0; s--) begin
         if (s <= int'(i_cfg.frame.last_subframe)) begin
           if (sf_fail_repeat_r[s]) begin
             verdict_rule  = RULE_SF_REPEAT;
-            verdict_index = 4'(s);
+            verdict_index = ERR_INDEX_W'(s);
           end
           if (sf_fail_range_r[s]) begin
             verdict_rule  = RULE_SF_RANGE;
-            verdict_index = 4'(s);
+            verdict_index = ERR_INDEX_W'(s);
           end
         end
       end
