@@ -51,31 +51,32 @@ module fw_cfg_regs
     cfg_t value;
     value                   = '0;
     value.frame.src_sw      = 1'b1;
-    value.frame.frame_count = 32'd1;
+    value.frame.frame_count = COUNT_W'(1);
     for (int s = 0; s < MAX_SUBFRAMES; s++) begin
-      value.sf[s].len    = 16'd1;
-      value.sf[s].loops  = 16'd1;
-      value.sf[s].bursts = 16'd1;
+      value.sf[s].len    = SF_COUNT_W'(1);
+      value.sf[s].loops  = SF_COUNT_W'(1);
+      value.sf[s].bursts = SF_COUNT_W'(1);
     end
-    value.txrx.adc_div      = 8'd1;
+    value.txrx.adc_div      = ADC_DIV_W'(1);
     value.csync.role        = ROLE_SINGLE;
     value.csync.last        = 1'b1;
-    value.csync.rounds      = 4'd1;
-    value.csync.fs_latency  = 16'd128;
-    value.pwr.ack_timeout   = 16'hFFFF;
-    value.pwr.deep_idle_min = 24'd256;
+    value.csync.rounds      = ROUNDS_W'(1);
+    value.csync.fs_latency  = CYC16_W'(128);
+    value.pwr.ack_timeout   = '1;
+    value.pwr.deep_idle_min = IDLE_MIN_W'(256);
     return value;
   endfunction
 
   function automatic profile_t profile_reset();
     profile_t value;
     value       = '0;
-    value.idle  = 16'd16;
-    value.steps = 16'd16;
+    value.idle  = TICKS_W'(16);
+    value.steps = TICKS_W'(16);
     return value;
   endfunction
 
-  function automatic logic [31:0] profile_word(input profile_t prf, input logic [4:0] offset);
+  function automatic logic [31:0] profile_word(input profile_t prf,
+                                               input logic [PRF_ADDR_W-1:0] offset);
     logic [31:0] value;
     value = '0;
     case (offset)
@@ -101,7 +102,8 @@ module fw_cfg_regs
   endfunction
 
   // Fields beyond NUM_TX are dropped here, so the store never holds them
-  function automatic profile_t profile_store(input profile_t prf, input logic [4:0] offset,
+  function automatic profile_t profile_store(input profile_t prf,
+                                             input logic [PRF_ADDR_W-1:0] offset,
                                              input logic [31:0] data, input logic [3:0] strobe);
     profile_t        next;
     logic     [31:0] value;
@@ -111,12 +113,12 @@ module fw_cfg_regs
       PRF_START:     next.start = value;
       PRF_SLOPE:     next.slope = value;
       PRF_TIMING: begin
-        next.idle  = value[15:0];
-        next.steps = value[31:16];
+        next.idle  = value[TICKS_W-1:0];
+        next.steps = value[HALF_WORD_W+:TICKS_W];
       end
       PRF_ADC: begin
-        next.adc_start = value[15:0];
-        next.adc_count = value[31:16];
+        next.adc_start = value[CYC16_W-1:0];
+        next.adc_count = value[HALF_WORD_W+:CYC16_W];
       end
       PRF_RET_SLOPE: next.ret_slope = value;
       PRF_TX:        next.tx_mask = value[MAX_TX-1:0] & TX_KEEP;
@@ -135,7 +137,8 @@ module fw_cfg_regs
     return next;
   endfunction
 
-  function automatic logic [31:0] subframe_word(input subframe_t sf, input logic [3:0] offset);
+  function automatic logic [31:0] subframe_word(input subframe_t sf,
+                                                input logic [SF_ADDR_W-1:0] offset);
     logic [31:0] value;
     case (offset)
       SF_RANGE:      value = {sf.len, sf.start};
@@ -146,7 +149,8 @@ module fw_cfg_regs
     return value;
   endfunction
 
-  function automatic subframe_t subframe_store(input subframe_t sf, input logic [3:0] offset,
+  function automatic subframe_t subframe_store(input subframe_t sf,
+                                               input logic [SF_ADDR_W-1:0] offset,
                                                input logic [31:0] data, input logic [3:0] strobe);
     subframe_t        next;
     logic      [31:0] value;
@@ -154,12 +158,12 @@ module fw_cfg_regs
     value = merge_bytes(subframe_word(sf, offset), data, strobe);
     case (offset)
       SF_RANGE: begin
-        next.start = value[15:0];
-        next.len   = value[31:16];
+        next.start = value[SF_START_W-1:0];
+        next.len   = value[HALF_WORD_W+:SF_COUNT_W];
       end
       SF_REPEAT: begin
-        next.loops  = value[15:0];
-        next.bursts = value[31:16];
+        next.loops  = value[SF_COUNT_W-1:0];
+        next.bursts = value[HALF_WORD_W+:SF_COUNT_W];
       end
       SF_BURST_IDLE: next.burst_idle = value;
       default:       ;
@@ -191,39 +195,41 @@ module fw_cfg_regs
   logic     [31:0] word_pwr_force;
   logic     [31:0] word_ts_cfg;
 
-  assign word_frame_cfg = {
-    26'b0,
+  // Casts zero-extend each field up to the field above it
+  assign word_frame_cfg = 32'({
     cfg_shadow_r.frame.last_subframe,
-    2'b00,
-    cfg_shadow_r.frame.src_trig,
-    cfg_shadow_r.frame.src_sw
+    FRAME_LAST_SF_LSB'({cfg_shadow_r.frame.src_trig, cfg_shadow_r.frame.src_sw})
+  });
+  assign word_tx_timing = {
+    HALF_WORD_W'(cfg_shadow_r.txrx.tx_lag),
+    HALF_WORD_W'(cfg_shadow_r.txrx.tx_lead)
   };
-  assign word_tx_timing = {4'b0, cfg_shadow_r.txrx.tx_lag, 4'b0, cfg_shadow_r.txrx.tx_lead};
-  assign word_rx_timing = {4'b0, cfg_shadow_r.txrx.rx_lag, 4'b0, cfg_shadow_r.txrx.rx_lead};
-  assign word_adc_cfg = {24'b0, cfg_shadow_r.txrx.adc_div};
-  assign word_csync_cfg = {
-    16'b0,
+  assign word_rx_timing = {
+    HALF_WORD_W'(cfg_shadow_r.txrx.rx_lag),
+    HALF_WORD_W'(cfg_shadow_r.txrx.rx_lead)
+  };
+  assign word_adc_cfg = 32'(cfg_shadow_r.txrx.adc_div);
+  assign word_csync_cfg = 32'({
     cfg_shadow_r.csync.rounds,
-    2'b00,
-    cfg_shadow_r.csync.auto_round,
-    cfg_shadow_r.csync.last,
-    1'b0,
-    cfg_shadow_r.csync.position,
-    2'b00,
-    cfg_shadow_r.csync.role
-  };
-  assign word_fs_latency = {16'b0, cfg_shadow_r.csync.fs_latency};
+    (CSYNC_ROUNDS_LSB - CSYNC_LAST)'({cfg_shadow_r.csync.auto_round, cfg_shadow_r.csync.last}),
+    (CSYNC_LAST - CSYNC_POSITION_LSB)'(cfg_shadow_r.csync.position),
+    CSYNC_POSITION_LSB'(cfg_shadow_r.csync.role)
+  });
+  assign word_fs_latency = 32'(cfg_shadow_r.csync.fs_latency);
   assign word_pwr_hold = {cfg_shadow_r.pwr.ack_timeout, cfg_shadow_r.pwr.hold_min};
-  assign word_pwr_idle = {cfg_shadow_r.pwr.deep_idle_en, 7'b0, cfg_shadow_r.pwr.deep_idle_min};
-  assign word_pwr_force = {28'b0, cfg_shadow_r.pwr.force_on};
-  assign word_ts_cfg = {
-    19'b0,
-    cfg_shadow_r.tbase.ts_level,
-    5'b0,
-    cfg_shadow_r.tbase.time_align,
-    cfg_shadow_r.tbase.ts_chirp_en,
-    cfg_shadow_r.tbase.ts_frame_en
+  assign word_pwr_idle = {
+    cfg_shadow_r.pwr.deep_idle_en,
+    (APB_DATA_W - 1)'(cfg_shadow_r.pwr.deep_idle_min)
   };
+  assign word_pwr_force = 32'(cfg_shadow_r.pwr.force_on);
+  assign word_ts_cfg = 32'({
+    cfg_shadow_r.tbase.ts_level,
+    TS_LEVEL_LSB'({
+      cfg_shadow_r.tbase.time_align,
+      cfg_shadow_r.tbase.ts_chirp_en,
+      cfg_shadow_r.tbase.ts_frame_en
+    })
+  });
 
   always_comb begin
     for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -242,7 +248,7 @@ module fw_cfg_regs
           merged                             = merge_bytes(word_frame_cfg, i_wdata, i_strobe);
           cfg_shadow_nxt.frame.src_sw        = merged[0];
           cfg_shadow_nxt.frame.src_trig      = merged[1];
-          cfg_shadow_nxt.frame.last_subframe = merged[5:4];
+          cfg_shadow_nxt.frame.last_subframe = merged[FRAME_LAST_SF_LSB+:SUBFRAME_W];
         end
         REG_FRAME_COUNT: begin
           cfg_shadow_nxt.frame.frame_count =
@@ -254,43 +260,43 @@ module fw_cfg_regs
         end
         REG_TX_TIMING: begin
           merged                      = merge_bytes(word_tx_timing, i_wdata, i_strobe);
-          cfg_shadow_nxt.txrx.tx_lead = merged[11:0];
-          cfg_shadow_nxt.txrx.tx_lag  = merged[27:16];
+          cfg_shadow_nxt.txrx.tx_lead = merged[LEAD_W-1:0];
+          cfg_shadow_nxt.txrx.tx_lag  = merged[HALF_WORD_W+:LEAD_W];
         end
         REG_RX_TIMING: begin
           merged                      = merge_bytes(word_rx_timing, i_wdata, i_strobe);
-          cfg_shadow_nxt.txrx.rx_lead = merged[11:0];
-          cfg_shadow_nxt.txrx.rx_lag  = merged[27:16];
+          cfg_shadow_nxt.txrx.rx_lead = merged[LEAD_W-1:0];
+          cfg_shadow_nxt.txrx.rx_lag  = merged[HALF_WORD_W+:LEAD_W];
         end
         REG_ADC_CFG: begin
           merged                      = merge_bytes(word_adc_cfg, i_wdata, i_strobe);
-          cfg_shadow_nxt.txrx.adc_div = merged[7:0];
+          cfg_shadow_nxt.txrx.adc_div = merged[ADC_DIV_W-1:0];
         end
         REG_CSYNC_CFG: begin
           merged                          = merge_bytes(word_csync_cfg, i_wdata, i_strobe);
-          cfg_shadow_nxt.csync.role       = role_e'(merged[1:0]);
-          cfg_shadow_nxt.csync.position   = merged[6:4];
-          cfg_shadow_nxt.csync.last       = merged[8];
-          cfg_shadow_nxt.csync.auto_round = merged[9];
-          cfg_shadow_nxt.csync.rounds     = merged[15:12];
+          cfg_shadow_nxt.csync.role       = role_e'(merged[ROLE_W-1:0]);
+          cfg_shadow_nxt.csync.position   = merged[CSYNC_POSITION_LSB+:POSITION_W];
+          cfg_shadow_nxt.csync.last       = merged[CSYNC_LAST];
+          cfg_shadow_nxt.csync.auto_round = merged[CSYNC_AUTO_ROUND];
+          cfg_shadow_nxt.csync.rounds     = merged[CSYNC_ROUNDS_LSB+:ROUNDS_W];
         end
         REG_FS_LATENCY: begin
           merged                          = merge_bytes(word_fs_latency, i_wdata, i_strobe);
-          cfg_shadow_nxt.csync.fs_latency = merged[15:0];
+          cfg_shadow_nxt.csync.fs_latency = merged[CYC16_W-1:0];
         end
         REG_PWR_LAT_PLL, REG_PWR_LAT_TX, REG_PWR_LAT_RX, REG_PWR_LAT_ADC: begin
-          merged = merge_bytes(word_pwr_lat[i_addr[3:2]], i_wdata, i_strobe);
-          cfg_shadow_nxt.pwr.wake_lat[i_addr[3:2]] = merged[15:0];
-          cfg_shadow_nxt.pwr.off_lat[i_addr[3:2]] = merged[31:16];
+          merged = merge_bytes(word_pwr_lat[i_addr[APB_WORD_LSB+:DOMAIN_W]], i_wdata, i_strobe);
+          cfg_shadow_nxt.pwr.wake_lat[i_addr[APB_WORD_LSB+:DOMAIN_W]] = merged[LAT_W-1:0];
+          cfg_shadow_nxt.pwr.off_lat[i_addr[APB_WORD_LSB+:DOMAIN_W]] = merged[HALF_WORD_W+:LAT_W];
         end
         REG_PWR_HOLD: begin
           merged                         = merge_bytes(word_pwr_hold, i_wdata, i_strobe);
-          cfg_shadow_nxt.pwr.hold_min    = merged[15:0];
-          cfg_shadow_nxt.pwr.ack_timeout = merged[31:16];
+          cfg_shadow_nxt.pwr.hold_min    = merged[LAT_W-1:0];
+          cfg_shadow_nxt.pwr.ack_timeout = merged[HALF_WORD_W+:LAT_W];
         end
         REG_PWR_IDLE: begin
           merged                           = merge_bytes(word_pwr_idle, i_wdata, i_strobe);
-          cfg_shadow_nxt.pwr.deep_idle_min = merged[23:0];
+          cfg_shadow_nxt.pwr.deep_idle_min = merged[IDLE_MIN_W-1:0];
           cfg_shadow_nxt.pwr.deep_idle_en  = merged[31];
         end
         REG_PWR_FORCE: begin
@@ -298,27 +304,27 @@ module fw_cfg_regs
           cfg_shadow_nxt.pwr.force_on = merged[NUM_DOMAINS-1:0];
         end
         REG_TIME_LOAD_LO: begin
-          cfg_shadow_nxt.tbase.time_load[31:0] =
-              merge_bytes(cfg_shadow_r.tbase.time_load[31:0], i_wdata, i_strobe);
+          cfg_shadow_nxt.tbase.time_load[APB_DATA_W-1:0] =
+              merge_bytes(cfg_shadow_r.tbase.time_load[APB_DATA_W-1:0], i_wdata, i_strobe);
         end
         REG_TIME_LOAD_HI: begin
-          cfg_shadow_nxt.tbase.time_load[63:32] =
-              merge_bytes(cfg_shadow_r.tbase.time_load[63:32], i_wdata, i_strobe);
+          cfg_shadow_nxt.tbase.time_load[TIME_W-1:APB_DATA_W] =
+              merge_bytes(cfg_shadow_r.tbase.time_load[TIME_W-1:APB_DATA_W], i_wdata, i_strobe);
         end
         REG_TS_CFG: begin
           merged                           = merge_bytes(word_ts_cfg, i_wdata, i_strobe);
           cfg_shadow_nxt.tbase.ts_frame_en = merged[0];
           cfg_shadow_nxt.tbase.ts_chirp_en = merged[1];
           cfg_shadow_nxt.tbase.time_align  = merged[2];
-          cfg_shadow_nxt.tbase.ts_level    = merged[12:8];
+          cfg_shadow_nxt.tbase.ts_level    = merged[TS_LEVEL_LSB+:TS_LEVEL_W];
         end
         default: ;
       endcase
     end
 
     if (i_subframe_write) begin
-      cfg_shadow_nxt.sf[i_addr[5:4]] =
-          subframe_store(cfg_shadow_r.sf[i_addr[5:4]], i_addr[3:0], i_wdata, i_strobe);
+      cfg_shadow_nxt.sf[i_addr[SF_ADDR_W+:SUBFRAME_W]] = subframe_store(
+          cfg_shadow_r.sf[i_addr[SF_ADDR_W+:SUBFRAME_W]], i_addr[SF_ADDR_W-1:0], i_wdata, i_strobe);
     end
   end
 
@@ -342,9 +348,9 @@ module fw_cfg_regs
           profile_shadow_r[p] <= profile_reset();
           profile_active_r[p] <= profile_reset();
         end else begin
-          if (i_profile_write && (i_addr[8:5] == PROFILE_IDX_W'(p))) begin
+          if (i_profile_write && (i_addr[PRF_ADDR_W+:PROFILE_IDX_W] == PROFILE_IDX_W'(p))) begin
             profile_shadow_r[p] <=
-                profile_store(profile_shadow_r[p], i_addr[4:0], i_wdata, i_strobe);
+                profile_store(profile_shadow_r[p], i_addr[PRF_ADDR_W-1:0], i_wdata, i_strobe);
           end
           if (i_swap) begin
             profile_active_r[p] <= profile_shadow_r[p];
@@ -388,15 +394,17 @@ module fw_cfg_regs
       REG_PWR_HOLD:     o_global_word = word_pwr_hold;
       REG_PWR_IDLE:     o_global_word = word_pwr_idle;
       REG_PWR_FORCE:    o_global_word = word_pwr_force;
-      REG_TIME_LOAD_LO: o_global_word = cfg_shadow_r.tbase.time_load[31:0];
-      REG_TIME_LOAD_HI: o_global_word = cfg_shadow_r.tbase.time_load[63:32];
+      REG_TIME_LOAD_LO: o_global_word = cfg_shadow_r.tbase.time_load[APB_DATA_W-1:0];
+      REG_TIME_LOAD_HI: o_global_word = cfg_shadow_r.tbase.time_load[TIME_W-1:APB_DATA_W];
       REG_TS_CFG:       o_global_word = word_ts_cfg;
       default:          o_global_word = '0;
     endcase
   end
 
-  assign o_subframe_word = subframe_word(cfg_shadow_r.sf[i_addr[5:4]], i_addr[3:0]);
-  assign o_profile_word  = profile_word(o_shadow_profiles[i_addr[8:5]], i_addr[4:0]);
+  assign o_subframe_word = subframe_word(cfg_shadow_r.sf[i_addr[SF_ADDR_W+:SUBFRAME_W]],
+                                         i_addr[SF_ADDR_W-1:0]);
+  assign o_profile_word  = profile_word(o_shadow_profiles[i_addr[PRF_ADDR_W+:PROFILE_IDX_W]],
+                                        i_addr[PRF_ADDR_W-1:0]);
 
   // ==========================================================================
   // Assertions
