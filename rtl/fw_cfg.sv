@@ -61,24 +61,38 @@ module fw_cfg
   // Types and constants
   // ==========================================================================
 
-  typedef enum logic [2:0] {
-    REGION_NONE     = 3'd0,
-    REGION_GLOBAL   = 3'd1,
-    REGION_SUBFRAME = 3'd2,
-    REGION_PROFILE  = 3'd3,
-    REGION_TABLE    = 3'd4
+  localparam int REGION_W    = 3;
+  localparam int APB_STATE_W = 2;
+
+  typedef enum logic [REGION_W-1:0] {
+    REGION_NONE     = REGION_W'(0),
+    REGION_GLOBAL   = REGION_W'(1),
+    REGION_SUBFRAME = REGION_W'(2),
+    REGION_PROFILE  = REGION_W'(3),
+    REGION_TABLE    = REGION_W'(4)
   } region_e;
 
-  typedef enum logic [1:0] {
-    APB_IDLE   = 2'd0,
-    APB_ACCESS = 2'd1,
-    APB_DATA   = 2'd2,
-    APB_READY  = 2'd3
+  typedef enum logic [APB_STATE_W-1:0] {
+    APB_IDLE   = APB_STATE_W'(0),
+    APB_ACCESS = APB_STATE_W'(1),
+    APB_DATA   = APB_STATE_W'(2),
+    APB_READY  = APB_STATE_W'(3)
   } apb_state_e;
 
   // verilog_format: off
-  localparam logic [31:0] ID_WORD    = {ID_MAGIC, ID_MAJOR, ID_MINOR};
-  localparam logic [31:0] BUILD_WORD = {16'(TABLE_DEPTH), 8'(NUM_PROFILES), 4'(MAX_DEV), 4'(NUM_TX)};
+  localparam logic [31:0]          ID_WORD     = {ID_MAGIC, ID_MAJOR, ID_MINOR};
+  localparam logic [31:0]          BUILD_WORD  = {
+    BUILD_TABLE_W'(TABLE_DEPTH),
+    BUILD_PROFILES_W'(NUM_PROFILES),
+    BUILD_DEVICES_W'(MAX_DEV),
+    BUILD_TX_W'(NUM_TX)
+  };
+  localparam int                   ADDR_MSB    = APB_ADDR_W - 1;
+  localparam int                   GLOBAL_LSB  = $clog2(REG_SF_BASE);
+  localparam int                   SF_LSB      = SF_ADDR_W + SUBFRAME_W;
+  localparam int                   PROFILE_LSB = PRF_ADDR_W + PROFILE_IDX_W;
+  localparam int                   TABLE_LSB   = APB_WORD_LSB + TABLE_IDX_W;
+  localparam logic [SF_ADDR_W-1:0] SF_UNUSED   = 4'hC;
   // verilog_format: on
 
   // ==========================================================================
@@ -108,12 +122,12 @@ module fw_cfg
     decode_read_only = 1'b0;
     decode_shadowed  = 1'b0;
     decode_commit    = 1'b0;
-    decode_entry     = (int'(i_paddr[10:2]) < TABLE_DEPTH);
+    decode_entry     = (int'(i_paddr[APB_WORD_LSB+:TABLE_IDX_W]) < TABLE_DEPTH);
 
-    if (i_paddr[1:0] == 2'b00) begin
-      if (i_paddr[12:11] == 2'b01) begin
+    if (i_paddr[APB_WORD_LSB-1:0] == '0) begin
+      if (i_paddr[ADDR_MSB:TABLE_LSB] == REG_TABLE_BASE[ADDR_MSB:TABLE_LSB]) begin
         decode_region = REGION_TABLE;
-      end else if (i_paddr[12:8] == 5'b00000) begin
+      end else if (i_paddr[ADDR_MSB:GLOBAL_LSB] == '0) begin
         case (i_paddr)
           REG_ID, REG_BUILD, REG_STATUS, REG_CFG_ERR, REG_IRQ_RAW, REG_FRAME_STATUS,
           REG_CSYNC_STATUS, REG_CSYNC_PHI, REG_CSYNC_DELAY, REG_PWR_STATUS,
@@ -141,10 +155,11 @@ module fw_cfg
           end
           default: ;
         endcase
-      end else if ((i_paddr[12:6] == REG_SF_BASE[12:6]) && (i_paddr[3:0] != 4'hC)) begin
+      end else if ((i_paddr[ADDR_MSB:SF_LSB] == REG_SF_BASE[ADDR_MSB:SF_LSB])
+                   && (i_paddr[SF_ADDR_W-1:0] != SF_UNUSED)) begin
         decode_region   = REGION_SUBFRAME;
         decode_shadowed = 1'b1;
-      end else if (i_paddr[12:9] == REG_PROFILE_BASE[12:9]) begin
+      end else if (i_paddr[ADDR_MSB:PROFILE_LSB] == REG_PROFILE_BASE[ADDR_MSB:PROFILE_LSB]) begin
         decode_region   = REGION_PROFILE;
         decode_shadowed = 1'b1;
       end
@@ -316,16 +331,16 @@ module fw_cfg
   // Commit and swap
   // ==========================================================================
 
-  logic        commit_go;
-  logic        check_done;
-  logic        check_pass;
-  rule_e       check_rule;
-  logic  [3:0] check_index;
-  logic        check_fail;
-  logic        swap_pending_r;
-  logic        err_failed_r;
-  rule_e       err_rule_r;
-  logic  [3:0] err_index_r;
+  logic                    commit_go;
+  logic                    check_done;
+  logic                    check_pass;
+  rule_e                   check_rule;
+  logic  [ERR_INDEX_W-1:0] check_index;
+  logic                    check_fail;
+  logic                    swap_pending_r;
+  logic                    err_failed_r;
+  rule_e                   err_rule_r;
+  logic  [ERR_INDEX_W-1:0] err_index_r;
 
   assign commit_go  = global_write && commit_r && i_pstrb[0] && i_pwdata[0];
   assign check_fail = check_done && !check_pass;
@@ -391,7 +406,7 @@ module fw_cfg
     .o_tbl_rdata(o_tbl_rdata),
     .i_apb_req  (table_req),
     .i_apb_write(write_r),
-    .i_apb_addr (addr_r[2+:TABLE_IDX_W]),
+    .i_apb_addr (addr_r[APB_WORD_LSB+:TABLE_IDX_W]),
     .i_apb_wdata(i_pwdata),
     .o_apb_rdata(table_rdata)
   );
@@ -538,7 +553,13 @@ module fw_cfg
       REG_ID:            global_word = ID_WORD;
       REG_BUILD:         global_word = BUILD_WORD;
       REG_STATUS:        global_word = status_word;
-      REG_CFG_ERR:       global_word = {err_failed_r, 19'b0, err_index_r, 4'b0, err_rule_r};
+      REG_CFG_ERR: begin
+        global_word = {
+          err_failed_r,
+          (APB_DATA_W - 1 - CFG_ERR_INDEX_LSB)'(err_index_r),
+          CFG_ERR_INDEX_LSB'(err_rule_r)
+        };
+      end
       REG_IRQ_RAW:       global_word = 32'(irq_raw);
       REG_IRQ_EN:        global_word = 32'(irq_enable);
       REG_IRQ_STATUS:    global_word = 32'(irq_raw & irq_enable);
@@ -547,39 +568,37 @@ module fw_cfg
       REG_OVERRUN_COUNT: global_word = overrun_count;
       REG_FRAME_STATUS:  global_word = i_sched_status.frames_done;
       REG_CSYNC_STATUS: begin
-        global_word = {
-          27'b0,
+        global_word = 32'({
           i_csync_status.err_dn,
           i_csync_status.err_up,
           i_csync_status.round_busy,
           i_csync_status.delay_valid,
           i_csync_status.phi_valid
-        };
+        });
       end
       REG_CSYNC_PHI:     global_word = 32'(i_csync_status.phi);
       REG_CSYNC_DELAY:   global_word = 32'(i_csync_status.delay);
       REG_CSYNC_ERR_CNT: global_word = csync_err_count;
       REG_PWR_STATUS: begin
-        global_word = {
-          16'b0,
+        global_word = 32'({
           i_pwr_status.error,
           i_pwr_status.settled,
           i_pwr_status.ack,
           i_pwr_status.req
-        };
+        });
       end
       REG_TIME_LO:       global_word = i_tbase_status.time_lo;
       REG_TIME_HI:       global_word = i_tbase_status.time_hi;
       REG_TIME_FRAC:     global_word = 32'(i_tbase_status.time_frac);
       REG_TS_STATUS: begin
-        global_word = {23'b0, irq_raw[IRQ_TS_OVERFLOW], 3'b0, i_tbase_status.ts_level};
+        global_word = 32'({irq_raw[IRQ_TS_OVERFLOW], TS_STATUS_OVERFLOW'(i_tbase_status.ts_level)});
       end
       REG_TS_TIME_LO:    global_word = i_tbase_status.ts_time_lo;
       REG_TS_TIME_HI:    global_word = i_tbase_status.ts_time_hi;
       REG_TS_INFO:       global_word = i_tbase_status.ts_info;
       REG_DEEP_IDLE_CNT: global_word = idle_count_r;
       REG_DEEP_IDLE_FLAG: begin
-        global_word = {31'b0, idle_flag_r};
+        global_word = 32'(idle_flag_r);
       end
       default:           global_word = shadow_global_word;
     endcase
