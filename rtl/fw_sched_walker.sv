@@ -38,8 +38,9 @@ module fw_sched_walker
   localparam int                       HALF_W        = CYC16_W / 2;
   localparam int                       PART_W        = HALF_W + ADC_DIV_W;
   localparam int                       HALF_FT_W     = FT_W / 2;
+  localparam int                       STAGE_W       = 4;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [STAGE_W-1:0] {
     STAGE_IDLE,
     STAGE_READ,
     STAGE_WAIT,
@@ -64,11 +65,11 @@ module fw_sched_walker
   logic                     first_r;
   logic [SUBFRAME_W-1:0]    subframe_r;
   logic [TABLE_IDX_W-1:0]   entry_r;
-  logic [15:0]              entries_left_r;
-  logic [15:0]              loops_left_r;
-  logic [15:0]              bursts_left_r;
+  logic [SF_COUNT_W-1:0]    entries_left_r;
+  logic [SF_COUNT_W-1:0]    loops_left_r;
+  logic [SF_COUNT_W-1:0]    bursts_left_r;
   logic [PHASE_W-1:0]       m_r;
-  logic [31:0]              idx_r;
+  logic [CHIRP_IDX_W-1:0]   idx_r;
   logic [FT_W-1:0]          start_time_r;
   logic [HALF_FT_W:0]       start_low_r;
 
@@ -109,9 +110,9 @@ module fw_sched_walker
   assign subframe_now     = i_subframes[subframe_r];
   assign subframe_next    = i_subframes[subframe_r + 1'b1];
 
-  assign last_of_loop     = (entries_left_r == 16'd1);
-  assign last_of_burst    = last_of_loop && (loops_left_r == 16'd1);
-  assign last_of_subframe = last_of_burst && (bursts_left_r == 16'd1);
+  assign last_of_loop     = (entries_left_r == SF_COUNT_W'(1));
+  assign last_of_burst    = last_of_loop && (loops_left_r == SF_COUNT_W'(1));
+  assign last_of_subframe = last_of_burst && (bursts_left_r == SF_COUNT_W'(1));
   assign last_of_frame    = last_of_subframe && (subframe_r == i_last_subframe);
 
   assign o_tbl_req        = (stage_r == STAGE_READ);
@@ -241,7 +242,7 @@ module fw_sched_walker
         work_r.last_of_subframe <= last_of_subframe;
         work_r.last_of_frame    <= last_of_frame;
         work_m_r                <= m_r;
-        work_gap_r              <= last_of_burst ? {subframe_now.burst_idle[FT_W-3:0], 2'b00} : '0;
+        work_gap_r              <= last_of_burst ? FT_W'({subframe_now.burst_idle, TICK_PHASE_W'(0)}) : '0;
       end
 
       STAGE_ENTRY: begin
@@ -254,7 +255,7 @@ module fw_sched_walker
       end
 
       STAGE_RAMP: begin
-        work_r.t_ramp     <= work_r.t_start + {14'd0, profile_r.idle, 2'b00};
+        work_r.t_ramp     <= work_r.t_start + FT_W'({profile_r.idle, TICK_PHASE_W'(0)});
         work_r.tx_en      <= entry_word_r.tx_en & profile_r.tx_mask & TX_LIMIT;
         work_r.adc_used   <= (profile_r.adc_count != '0);
         work_r.start_word <= profile_r.start;
@@ -276,7 +277,7 @@ module fw_sched_walker
       end
 
       STAGE_END: begin
-        work_r.t_end    <= work_r.t_ramp + {14'd0, profile_r.steps, 2'b00};
+        work_r.t_end    <= work_r.t_ramp + FT_W'({profile_r.steps, TICK_PHASE_W'(0)});
         work_r.t_adc_on <= work_r.t_ramp + FT_W'(profile_r.adc_start);
         work_r.t_tx_on  <= work_r.t_ramp - FT_W'(i_txrx.tx_lead);
         adc_len_r       <= {adc_part_hi_r, HALF_W'(0)} + PRODUCT_W'(adc_part_lo_r);
