@@ -31,7 +31,7 @@ module fw_sched
   output logic                        o_run_active,
   output logic                        o_flush,
   output logic [FT_W-1:0]             o_ft,
-  output logic [31:0]                 o_period_remaining,
+  output logic [PERIOD_W-1:0]         o_period_remaining,
   output chirp_desc_t                 o_desc,
   output logic                        o_desc_valid,
   input  logic                        i_desc_ready,
@@ -42,8 +42,8 @@ module fw_sched
   output logic                        o_frame_end,
   output logic                        o_run_end,
   output logic                        o_chirp_start,
-  output logic [31:0]                 o_chirp_idx,
-  output logic [7:0]                  o_frame_idx,
+  output logic [CHIRP_IDX_W-1:0]      o_chirp_idx,
+  output logic [FRAME_IDX_W-1:0]      o_frame_idx,
   output logic                        o_late_desc,
   output sched_status_t               o_status
 );
@@ -96,7 +96,7 @@ module fw_sched
 
   logic                     frame_busy_r;
   logic                     frame_active_r;
-  logic [7:0]               frame_idx_r;
+  logic [FRAME_IDX_W-1:0]   frame_idx_r;
 
   logic                     start_match_r;
   logic                     frame_starting;
@@ -104,8 +104,8 @@ module fw_sched
   logic                     chirp_match;
   logic                     chirp_match_r;
   logic                     chirp_start_r;
-  logic [31:0]              chirp_count_r;
-  logic [31:0]              chirp_idx_r;
+  logic [CHIRP_IDX_W-1:0]   chirp_count_r;
+  logic [CHIRP_IDX_W-1:0]   chirp_idx_r;
   logic                     end_match_r;
   logic                     frame_ending;
   logic                     frame_end_r;
@@ -289,7 +289,7 @@ module fw_sched
         end
         if (frame_starting) begin
           frame_active_r <= 1'b1;
-          frame_idx_r    <= frames_started_r[7:0];
+          frame_idx_r    <= frames_started_r[FRAME_IDX_W-1:0];
         end
       end
     end
@@ -551,7 +551,7 @@ module fw_sched
   else $error("fw_sched: clock enable low while a frame is pending or running");
 
   a_table_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tbl_rd |-> 32'(o_tbl_addr) < TABLE_DEPTH)
+    o_tbl_rd |-> int'(o_tbl_addr) < TABLE_DEPTH)
   else $error("fw_sched: table address %0d outside the table", o_tbl_addr);
 
   a_event_pulses : assert property (@(posedge i_clk) disable iff (!i_rst_n)

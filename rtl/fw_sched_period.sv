@@ -5,30 +5,31 @@
 module fw_sched_period
   import fw_pkg::*;
 (
-  input  logic               i_clk,
-  input  logic               i_rst_n,
-  input  logic [31:0]        i_period,
-  input  logic [CYC16_W-1:0] i_fs_latency,
-  input  logic               i_arm,
-  input  logic               i_disarm,
-  output logic               o_req,
-  output logic [31:0]        o_remaining
+  input  logic                i_clk,
+  input  logic                i_rst_n,
+  input  logic [PERIOD_W-1:0] i_period,
+  input  logic [ CYC16_W-1:0] i_fs_latency,
+  input  logic                i_arm,
+  input  logic                i_disarm,
+  output logic                o_req,
+  output logic [PERIOD_W-1:0] o_remaining
 );
 
   // ==========================================================================
   // Declarations
   // ==========================================================================
 
-  localparam int LEAD_TICKS_W = CYC16_W + 1;
+  localparam int LEAD_TICKS_W  = CYC16_W + 1;
+  localparam int SHOWN_TICKS_W = PERIOD_W - TICK_PHASE_W;
 
   logic [LEAD_TICKS_W-1:0] lead_ticks_r;
-  logic [31:0]             load_ticks_r;
-  logic [1:0]              load_phase_r;
-  logic [31:0]             reload_ticks_r;
+  logic [PERIOD_W-1:0]     load_ticks_r;
+  logic [TICK_PHASE_W-1:0] load_phase_r;
+  logic [PERIOD_W-1:0]     reload_ticks_r;
 
   logic                    armed_r;
-  logic [31:0]             ticks_r;
-  logic [1:0]              phase_r;
+  logic [PERIOD_W-1:0]     ticks_r;
+  logic [TICK_PHASE_W-1:0] phase_r;
   logic                    req_r;
   logic                    at_zero;
   logic                    at_one;
@@ -43,8 +44,8 @@ module fw_sched_period
   // (FRAME_PERIOD - ceil(lead / 4)) ticks and (-FS_LATENCY mod 4) cycles.
   always_ff @(posedge i_clk) begin
     lead_ticks_r   <= (LEAD_TICKS_W'(i_fs_latency) + LEAD_TICKS_W'(FS_GUARD + 3)) >> 2;
-    load_ticks_r   <= i_period - 32'(lead_ticks_r);
-    load_phase_r   <= 2'd0 - i_fs_latency[1:0];
+    load_ticks_r   <= i_period - PERIOD_W'(lead_ticks_r);
+    load_phase_r   <= TICK_PHASE_W'(0) - i_fs_latency[TICK_PHASE_W-1:0];
     reload_ticks_r <= i_period - 1'b1;
   end
 
@@ -52,8 +53,8 @@ module fw_sched_period
   // Countdown
   // ==========================================================================
 
-  assign at_zero = (ticks_r == '0) && (phase_r == 2'd0);
-  assign at_one  = (ticks_r == '0) && (phase_r == 2'd1);
+  assign at_zero = (ticks_r == '0) && (phase_r == '0);
+  assign at_one  = (ticks_r == '0) && (phase_r == TICK_PHASE_W'(1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_disarm) begin
@@ -72,10 +73,10 @@ module fw_sched_period
         // A dropped request is repeated one period later
         if (at_zero) begin
           ticks_r <= reload_ticks_r;
-          phase_r <= 2'd3;
-        end else if (phase_r == 2'd0) begin
+          phase_r <= '1;
+        end else if (phase_r == '0) begin
           ticks_r <= ticks_r - 1'b1;
-          phase_r <= 2'd3;
+          phase_r <= '1;
         end else begin
           phase_r <= phase_r - 1'b1;
         end
@@ -84,7 +85,8 @@ module fw_sched_period
   end
 
   assign o_req       = req_r;
-  assign o_remaining = (!armed_r || (ticks_r[31:30] != 2'b00)) ? '1 : {ticks_r[29:0], phase_r};
+  assign o_remaining = (!armed_r || (ticks_r[PERIOD_W-1:SHOWN_TICKS_W] != '0))
+                     ? '1 : {ticks_r[SHOWN_TICKS_W-1:0], phase_r};
 
   // ==========================================================================
   // Assertions
