@@ -7,23 +7,23 @@ module fw_tbase
 #(
     parameter int TS_DEPTH = 16
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  tbase_cfg_t                 i_cfg,
-    input  logic                       i_fs_strobe,
-    input  logic          [CODE_W-1:0] i_fs_code,
-    input  logic                       i_frame_start,
-    input  logic          [       7:0] i_frame_idx,
-    input  logic                       i_chirp_start,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  tbase_cfg_t                      i_cfg,
+    input  logic                            i_fs_strobe,
+    input  logic          [     CODE_W-1:0] i_fs_code,
+    input  logic                            i_frame_start,
+    input  logic          [FRAME_IDX_W-1:0] i_frame_idx,
+    input  logic                            i_chirp_start,
     // A timestamp keeps only the low 16 bits of the chirp index
     // verilator lint_off UNUSEDSIGNAL
-    input  logic          [      31:0] i_chirp_idx,
+    input  logic          [CHIRP_IDX_W-1:0] i_chirp_idx,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                       i_time_latch,
-    input  logic                       i_ts_pop,
-    output logic                       o_ts_level_hit,
-    output logic                       o_ts_overflow,
-    output tbase_status_t              o_status
+    input  logic                            i_time_latch,
+    input  logic                            i_ts_pop,
+    output logic                            o_ts_level_hit,
+    output logic                            o_ts_overflow,
+    output tbase_status_t                   o_status
 );
 
   // ==========================================================================
@@ -34,15 +34,15 @@ module fw_tbase
   localparam int INFO_W = 32;
   localparam int ENTRY_W = TIME_W + INFO_W;
   localparam int LEVEL_W = $clog2(TS_DEPTH + 1);
-  localparam int CMP_W = 6;
+  localparam int CMP_W = TS_LEVEL_W + 1;
 
-  localparam logic [1:0] TS_TYPE_FRAME = 2'd0;
-  localparam logic [1:0] TS_TYPE_CHIRP = 2'd1;
+  localparam logic [TS_KIND_W-1:0] TS_TYPE_FRAME = TS_KIND_W'(0);
+  localparam logic [TS_KIND_W-1:0] TS_TYPE_CHIRP = TS_KIND_W'(1);
 
   typedef struct packed {
-    logic [15:0]            chirp;
-    logic [7:0]             frame;
-    logic [1:0]             kind;
+    logic [TS_CHIRP_W-1:0]  chirp;
+    logic [FRAME_IDX_W-1:0] frame;
+    logic [TS_KIND_W-1:0]   kind;
     logic [TIME_FRAC_W-1:0] frac;
   } ts_info_t;
 
@@ -186,7 +186,7 @@ module fw_tbase
 
     chirp_entry.stamp      = now_time;
     chirp_entry.info.frame = i_frame_idx;
-    chirp_entry.info.chirp = i_chirp_idx[15:0];
+    chirp_entry.info.chirp = i_chirp_idx[TS_CHIRP_W-1:0];
     chirp_entry.info.kind  = TS_TYPE_CHIRP;
     chirp_entry.info.frac  = now_frac;
   end
@@ -269,7 +269,7 @@ module fw_tbase
     o_status.ts_time_lo  = head_entry.stamp[WORD_W-1:0];
     o_status.ts_time_hi  = head_entry.stamp[TIME_W-1:WORD_W];
     o_status.ts_info     = head_entry.info;
-    o_status.ts_level    = 5'(fifo_level);
+    o_status.ts_level    = TS_LEVEL_W'(fifo_level);
     o_status.ts_overflow = overflow_sticky_r;
   end
 
