@@ -31,23 +31,24 @@ module fw_ramp
   // ==========================================================================
 
   localparam int HALF_W = ACC_W / 2;
-  localparam int TICK_W = FT_W - 2;
+  localparam int TICK_W = FT_W - TICK_PHASE_W;
   localparam int SEXT_W = ACC_W - SLOPE_W;
+  localparam int OP_W = 3;
 
   // Cycle of the tick period, equal to FT modulo 4
-  typedef enum logic [1:0] {
-    PH_DECIDE = 2'd0,
-    PH_LOW    = 2'd1,
-    PH_HIGH   = 2'd2,
-    PH_OUTPUT = 2'd3
+  typedef enum logic [TICK_PHASE_W-1:0] {
+    PH_DECIDE = TICK_PHASE_W'(0),
+    PH_LOW    = TICK_PHASE_W'(1),
+    PH_HIGH   = TICK_PHASE_W'(2),
+    PH_OUTPUT = TICK_PHASE_W'(3)
   } tick_phase_e;
 
-  typedef enum logic [2:0] {
-    OP_NONE   = 3'd0,
-    OP_HOLD   = 3'd1,
-    OP_LOAD   = 3'd2,
-    OP_RAMP   = 3'd3,
-    OP_RETURN = 3'd4
+  typedef enum logic [OP_W-1:0] {
+    OP_NONE   = OP_W'(0),
+    OP_HOLD   = OP_W'(1),
+    OP_LOAD   = OP_W'(2),
+    OP_RAMP   = OP_W'(3),
+    OP_RETURN = OP_W'(4)
   } ramp_op_e;
 
   typedef struct packed {
@@ -147,8 +148,8 @@ module fw_ramp
     end
   end
 
-  assign phase        = tick_phase_e'(ft_lead_r[1:0]);
-  assign tick         = ft_lead_r[FT_W-1:2];
+  assign phase        = tick_phase_e'(ft_lead_r[TICK_PHASE_W-1:0]);
+  assign tick         = ft_lead_r[FT_W-1:TICK_PHASE_W];
 
   // ==========================================================================
   // Descriptor slots
@@ -161,9 +162,9 @@ module fw_ramp
 
   always_ff @(posedge gclk) begin
     if (i_desc_valid) begin
-      slot_r[write_idx].start_tick     <= i_desc.t_start[FT_W-1:2];
-      slot_r[write_idx].ramp_tick      <= i_desc.t_ramp[FT_W-1:2];
-      slot_r[write_idx].end_tick       <= i_desc.t_end[FT_W-1:2];
+      slot_r[write_idx].start_tick     <= i_desc.t_start[FT_W-1:TICK_PHASE_W];
+      slot_r[write_idx].ramp_tick      <= i_desc.t_ramp[FT_W-1:TICK_PHASE_W];
+      slot_r[write_idx].end_tick       <= i_desc.t_end[FT_W-1:TICK_PHASE_W];
       slot_r[write_idx].start_word     <= i_desc.start_word;
       slot_r[write_idx].slope          <= i_desc.slope;
       slot_r[write_idx].ret_slope      <= i_desc.ret_slope;
@@ -411,7 +412,8 @@ module fw_ramp
   else $error("fw_ramp: head slot empty while the other is full");
 
   a_valid_on_tick :
-  assert property (@(posedge gclk) disable iff (!i_rst_n) o_fcw_valid |-> (i_ft[1:0] == 2'b00))
+  assert property (@(posedge gclk) disable iff (!i_rst_n)
+    o_fcw_valid |-> (i_ft[TICK_PHASE_W-1:0] == '0))
   else $error("fw_ramp: fcw_valid off the tick grid");
 
   a_fcw_with_valid :
