@@ -17,7 +17,7 @@ module fw_pwr
     input  logic                          i_run_active,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          i_round_active,
-    input  logic        [           31:0] i_period_remaining,
+    input  logic        [   PERIOD_W-1:0] i_period_remaining,
     input  logic                          i_flush,
     input  wake_desc_t                    i_wake,
     input  logic                          i_wake_valid,
@@ -41,13 +41,14 @@ module fw_pwr
   localparam int IDLE_ENTRY = 16;
   localparam int IDLE_CNT_W = $clog2(IDLE_ENTRY);
   localparam int HOLD_CYCLES = 3;
+  localparam int INGEST_W = 3;
 
-  typedef enum logic [2:0] {
-    ING_IDLE     = 3'd0,
-    ING_GAP      = 3'd1,
-    ING_GAP_HIGH = 3'd2,
-    ING_CMP      = 3'd3,
-    ING_APPLY    = 3'd4
+  typedef enum logic [INGEST_W-1:0] {
+    ING_IDLE     = INGEST_W'(0),
+    ING_GAP      = INGEST_W'(1),
+    ING_GAP_HIGH = INGEST_W'(2),
+    ING_CMP      = INGEST_W'(3),
+    ING_APPLY    = INGEST_W'(4)
   } ingest_e;
 
   // ==========================================================================
@@ -63,7 +64,7 @@ module fw_pwr
   logic [       FT_W-1:0]           pair_max_hi_r;
   logic [       FT_W-1:0]           max_wake_off_r;
   logic [       FT_W-1:0]           look_r;
-  logic [           31:0]           idle_limit_r;
+  logic [   PERIOD_W-1:0]           idle_limit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -89,7 +90,7 @@ module fw_pwr
       pair_max_hi_r  <= wake_off_r[2] > wake_off_r[3] ? wake_off_r[2] : wake_off_r[3];
       max_wake_off_r <= pair_max_lo_r > pair_max_hi_r ? pair_max_lo_r : pair_max_hi_r;
       look_r         <= max_wake_off_r + hold_min_r + FT_W'(2 * SYNC_ALLOW + LOOK_MARGIN);
-      idle_limit_r   <= 32'(i_cfg.deep_idle_min) + 32'd1;
+      idle_limit_r   <= PERIOD_W'(i_cfg.deep_idle_min) + PERIOD_W'(1);
     end
   end
 
