@@ -85,7 +85,7 @@ module fw_rcs_top
   logic                                run_active;
   logic                                flush;
   logic [FT_W-1:0]                     ft;
-  logic [31:0]                         period_remaining;
+  logic [PERIOD_W-1:0]                 period_remaining;
 
   chirp_desc_t                         desc;
   logic                                desc_valid;
@@ -101,8 +101,8 @@ module fw_rcs_top
   logic                                ev_frame_end;
   logic                                ev_run_end;
   logic                                ev_chirp_start;
-  logic [31:0]                         ev_chirp_idx;
-  logic [7:0]                          ev_frame_idx;
+  logic [CHIRP_IDX_W-1:0]              ev_chirp_idx;
+  logic [FRAME_IDX_W-1:0]              ev_frame_idx;
 
   logic                                overrun;
   logic                                csync_done;
