@@ -1257,3 +1257,46 @@ stale result. The bench now waits on the whole clock vector and tests its
 own device's bit, and takes results and raises reset away from the sampling
 edge (review case C-5). Every line of the chain list gives the same results
 in both simulators.
+
+7 Equivalence With an Earlier Revision
+======================================
+
+A change that must leave behaviour alone is proved with ``make equiv-base
+EQUIV_BASE=<revision>``, outside CI. For every build of ``PNR_BUILDS`` the
+current RTL is synthesized as for ``make pnr``, and the equivalence check
+proves the netlist equal to the current RTL and then to the RTL of the given
+revision, with the job of ``make pnr`` (replace mode, registers free,
+synthesis stages as hints). Together the two proofs show that the earlier and
+the current RTL agree at every output and RAM macro pin. Assertions and other
+code under ``ifndef SYNTHESIS`` are not compared. They run in the
+simulations.
+
+The literal widths of the three blocks were replaced by named widths against
+revision ``baa208c``, with no change of behaviour intended. Every changed
+module is in one of the six builds, which passed as listed in the following
+table. The times are those of the proof against the earlier RTL.
+
+.. table:: Equivalence with the RTL before the widths were named
+
+   ========= ============== ============== ==========
+   Build     Points         Proof time     Result
+   ========= ============== ============== ==========
+   large     309            86 s           Equivalent
+   small     123            40 s           Equivalent
+   rlc_large 240            18 s           Equivalent
+   rlc_small 111            15 s           Equivalent
+   rim_large 287            25 s           Equivalent
+   rim_small 107            24 s           Equivalent
+   ========= ============== ============== ==========
+
+The points are the outputs and the pins of the RAM macros. To check that the
+target can fail, one earlier file was changed on a copy (the interference
+block's mutant 24, which swaps two digits of the taper multiply) and the
+rim_small build was proved against it. The check ended without a proof after
+its whole budget of 1,200 s (exit 2), with the suspects in the output unit's
+pair register, which fails the target.
+
+After the change, lint, elaboration, the formal proofs and the regressions
+of the three blocks passed, and the proofs of the engine's mutants 5, 8 and
+14, whose files changed, were rerun with ``dv/mutants/equiv/prove`` and
+passed again.

@@ -227,11 +227,15 @@ with a line `N passed, N failed`. Each step covers every block.
 | `make sweep`   | 100 seeds each of the chain tests nearest the 250 ps target | no |
 | `make synth`   | Synthesis of the large build of each block at the ASAP7 slow corner | no |
 | `make pnr`     | Synthesis, layout at the slow and fast corners, equivalence of the routed netlist, gate-level tests, both builds of each block | no |
+| `make equiv-base` | Synthesis of every build, with its netlist proved equal to the current RTL and to the RTL of revision `EQUIV_BASE`, for changes that must keep behaviour | no |
 
 ## Measured Results
 
-The results below were measured on the current RTL. Each names the make
-target that produced it. The sequencer's results come first.
+The results below were measured on the current RTL, except those of `make
+synth` and `make pnr`. These were measured on the RTL before its widths were
+named, which `make equiv-base` proved equal to the current RTL in all six
+builds. Each result names the make target that produced it. The sequencer's
+results come first.
 
 | Target | Requirement | Measured | Make target |
 |--------|-------------|----------|-------------|
@@ -244,6 +248,7 @@ target that produced it. The sequencer's results come first.
 | Routed timing at 600 MHz, small build | no negative slack | setup +131.1 ps (WC), +431.6 ps (BC); hold +40.2 ps (WC), +15.2 ps (BC) | `make pnr` |
 | Routing | every net routed, no DRC violation | all nets routed, 0 router DRC violations, both builds | `make pnr` |
 | Equivalence of the routed netlist | proved | equivalent, both builds | `make pnr` |
+| Equivalence with the RTL before its widths were named (revision baa208c) | proved | equivalent, all six builds of the three blocks | `make equiv-base` |
 | Gate-level runs | pass | smoke test and reset from X pass on the synthesized and routed netlists, both builds | `make pnr` |
 | RTL line and branch coverage | 90% each | 99.4% of 1,915 lines, 99.2% of 2,230 branches, all 18 cover points hit | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) | every one killed, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
