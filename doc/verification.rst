@@ -312,8 +312,8 @@ that pass, is given in the following table. Every cover point is hit.
    ======= ============ ======= ============ ========
    Unit    Lines        Share   Branches     Share
    ======= ============ ======= ============ ========
-   cfg     646/651      99.2%   733/741      98.9%
-   csync   422/422      100.0%  493/493      100.0%
+   cfg     649/654      99.2%   736/744      98.9%
+   csync   421/421      100.0%  492/492      100.0%
    lib     34/34        100.0%  48/48        100.0%
    pwr     195/196      99.5%   234/236      99.2%
    ramp    127/128      99.2%   151/153      98.7%
@@ -321,7 +321,7 @@ that pass, is given in the following table. Every cover point is hit.
    tbase   85/85        100.0%  94/94        100.0%
    top     12/12        100.0%  12/12        100.0%
    txrx    97/101       96.0%   119/124      96.0%
-   total   1904/1915    99.4%   2213/2230    99.2%
+   total   1906/1917    99.4%   2215/2232    99.2%
    ======= ============ ======= ============ ========
 
 3.4 Deep-Idle Toggle Rate
@@ -716,7 +716,7 @@ table. The cover points are listed in the following table.
 rim bench, with these cover points and the exclusions of
 ``lint/rim_coverage_waivers``. Run over the 121 lines of the list, random
 starts included, with one build per test group, all runs passed, line
-coverage was 997 of 1,000 (99.7%), branch coverage 944 of 949 (99.5%), and
+coverage was 998 of 1,001 (99.7%), branch coverage 945 of 950 (99.5%), and
 all 53 cover points were hit, the three bridge points of the mask unit
 (``cp_bridge_sample``, ``cp_bridge_exact_gap`` and ``cp_bridge_cut_end``)
 among them. The missed lines and branches all lie in the register unit. The
