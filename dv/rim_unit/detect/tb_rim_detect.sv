@@ -105,13 +105,9 @@ module tb_rim_detect #(
   int              ref_seen;
   int              ref_pos;
 
-  string           test_name;
-  int              seed;
   int unsigned     settings_seed;
   logic            settings_seeded;
   int              cycle;
-  int              errors;
-  string           first_error;
   int              vectors;
   int              seen_vectors;
   int              detections;
@@ -121,20 +117,7 @@ module tb_rim_detect #(
   int              starves;
   int              held_by_gap;
 
-  function automatic void fail(input string reason);
-    if (errors == 0) first_error = reason;
-    errors++;
-    if (errors <= MAX_ERRORS) $display("ERROR %0t: %s", $time, reason);
-  endfunction
-
-  task automatic finish_test();
-    if (errors == 0) begin
-      $display("RESULT PASS %s seed=%0d", test_name, seed);
-      $finish;
-    end
-    $display("RESULT FAIL %s seed=%0d %s", test_name, seed, first_error);
-    $fatal(1, "%s failed with %0d errors", test_name, errors);
-  endtask
+  `include "fw_rim_unit_result.svh"
 
   function automatic void ref_reset();
     ref_copy[0]  = rim_settings_reset(NUM_RX);
@@ -512,16 +495,10 @@ module tb_rim_detect #(
     smp_first     = 1'b0;
     smp_last      = 1'b0;
     smp_data      = '0;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "detect";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    process::self().srandom(seed);
+    start_test("detect");
     settings_seed   = $urandom;
     settings_seeded = 1'b0;
     $display("TEST %s seed=%0d NUM_RX=%0d", test_name, seed, NUM_RX);
-    if (test_name != "detect") begin
-      fail($sformatf("unknown test %s", test_name));
-      finish_test();
-    end
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 

@@ -54,27 +54,10 @@ module tb_ram_2p #(
   logic [WIDTH-1:0] held_value;
   logic             held_known;
 
-  string test_name;
-  int    seed;
   int    cycle;
-  int    errors;
-  string first_error;
   int    reads;
 
-  function automatic void fail(input string reason);
-    if (errors == 0) first_error = reason;
-    errors++;
-    if (errors <= MAX_ERRORS) $display("ERROR %0t: %s", $time, reason);
-  endfunction
-
-  task automatic finish_test();
-    if (errors == 0) begin
-      $display("RESULT PASS %s seed=%0d", test_name, seed);
-      $finish;
-    end
-    $display("RESULT FAIL %s seed=%0d %s", test_name, seed, first_error);
-    $fatal(1, "%s failed with %0d errors", test_name, errors);
-  endtask
+  `include "fw_rim_unit_result.svh"
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;
@@ -110,14 +93,8 @@ module tb_ram_2p #(
     read_due   = 1'b0;
     held_known = 1'b0;
     for (int a = 0; a < DEPTH; a++) written[a] = 1'b0;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "ram";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    process::self().srandom(seed);
+    start_test("ram");
     $display("TEST %s seed=%0d DEPTH=%0d WIDTH=%0d", test_name, seed, DEPTH, WIDTH);
-    if (test_name != "ram") begin
-      fail($sformatf("unknown test %s", test_name));
-      finish_test();
-    end
 
     for (int n = 0; n < NUM_CYCLES; n++) begin
       @(negedge clk);

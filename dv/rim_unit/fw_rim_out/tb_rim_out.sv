@@ -80,27 +80,10 @@ module tb_rim_out
   // Reference
   // ==========================================================================
 
-  string test_name;
-  int    seed;
-  int    errors;
-  string first_error;
   int    checked;
   int    tapered;
 
-  function automatic void fail(input string reason);
-    if (errors == 0) first_error = reason;
-    errors++;
-    if (errors <= MAX_ERRORS) $display("ERROR %0t: %s", $time, reason);
-  endfunction
-
-  task automatic finish_test();
-    if (errors == 0) begin
-      $display("RESULT PASS %s seed=%0d", test_name, seed);
-      $finish;
-    end
-    $display("RESULT FAIL %s seed=%0d %s", test_name, seed, first_error);
-    $fatal(1, "%s failed with %0d errors", test_name, errors);
-  endtask
+  `include "fw_rim_unit_result.svh"
 
   // Weight from the formula, independent of the generated table
   function automatic longint weight_of(input int taper, input int d);
@@ -252,14 +235,8 @@ module tb_rim_out
     mask     = '0;
     distance = '0;
     rd_data  = '0;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "out";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    process::self().srandom(seed);
+    start_test("out");
     $display("TEST %s seed=%0d NUM_RX=%0d", test_name, seed, NUM_RX);
-    if (test_name != "out") begin
-      fail($sformatf("unknown test %s", test_name));
-      finish_test();
-    end
 
     repeat (4) @(negedge clk);
     if ({smp_valid, smp_data, smp_mask, rpt_valid, rpt_masked, rpt_bursts} !== '0) begin

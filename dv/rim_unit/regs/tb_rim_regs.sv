@@ -42,10 +42,6 @@ module tb_rim_regs #(
   logic                               rpt_heavy;
   logic                               rpt_tag_error;
   logic [NUM_RX-1:0][RIM_LEVEL_W-1:0] level;
-  string                              test_name;
-  int                                 seed;
-  int                                 errors = 0;
-  string                              first_error;
   int                                 cycle  = 0;
 
   always #1 clk = !clk;
@@ -54,20 +50,7 @@ module tb_rim_regs #(
   // Run control
   // ==========================================================================
 
-  function automatic void fail(input string reason);
-    if (errors == 0) first_error = reason;
-    errors++;
-    if (errors <= MAX_ERRORS) $display("ERROR %0t: %s", $time, reason);
-  endfunction
-
-  task automatic finish_test();
-    if (errors == 0) begin
-      $display("RESULT PASS %s seed=%0d", test_name, seed);
-      $finish;
-    end
-    $display("RESULT FAIL %s seed=%0d %s", test_name, seed, first_error);
-    $fatal(1, "%s failed with %0d errors", test_name, errors);
-  endtask
+  `include "fw_rim_unit_result.svh"
 
   // Watchdog
   always @(posedge clk) begin
@@ -269,13 +252,8 @@ module tb_rim_regs #(
     rpt_heavy     = 1'b0;
     rpt_tag_error = 1'b0;
     for (int c = 0; c < NUM_RX; c++) level[c] = 18'(c * 1000 + 5);
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "regs";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    start_test("regs");
     $display("TEST %s seed=%0d NUM_RX=%0d", test_name, seed, NUM_RX);
-    if (test_name != "regs") begin
-      fail($sformatf("unknown test %s", test_name));
-      finish_test();
-    end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 

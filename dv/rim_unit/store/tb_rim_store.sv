@@ -16,11 +16,12 @@ module tb_rim_store;
   parameter int DELAY  = RIM_DELAY;
   parameter int CHIRPS = 300;
 
-  localparam int LOOK     = (DELAY < RIM_LOOK) ? DELAY : RIM_LOOK;
-  localparam int MAX_VEC  = 100000;
-  localparam int MAX_CYC  = 1000000;
-  localparam int FLAG_LAT = RIM_DET_LAT;
-  localparam int WIDTH    = NUM_RX * RIM_SMP_W;
+  localparam int LOOK       = (DELAY < RIM_LOOK) ? DELAY : RIM_LOOK;
+  localparam int MAX_VEC    = 100000;
+  localparam int MAX_CYC    = 1000000;
+  localparam int MAX_ERRORS = 20;
+  localparam int FLAG_LAT   = RIM_DET_LAT;
+  localparam int WIDTH      = NUM_RX * RIM_SMP_W;
 
   // ==========================================================================
   // Vector plan
@@ -176,7 +177,7 @@ module tb_rim_store;
       end
     end
     if (t + 400 > MAX_CYC || num_vec > MAX_VEC) begin
-      note_error("plan too long");
+      fail("plan too long");
       finish_test();
     end
     for (int k = 0; k < MAX_CYC; k++) begin
@@ -323,11 +324,7 @@ module tb_rim_store;
   // Clock, drive and capture
   // ==========================================================================
 
-  string            test_name;
-  int               seed;
   int               cyc;
-  int               errors;
-  string            first_error;
   int               launches;
   int               results;
   int               expect_launch;
@@ -370,30 +367,17 @@ module tb_rim_store;
     end
   end
 
-  function automatic void note_error(input string reason);
-    if (errors == 0) first_error = reason;
-    errors++;
-    if (errors <= 20) $display("ERROR %0t: %s", $time, reason);
-  endfunction
+  `include "fw_rim_unit_result.svh"
 
-  task automatic fail(input string what, input int v);
-    note_error($sformatf("cycle %0d vector %0d (chirp %0d pos %0d len %0d): %s", cyc, v,
-                         vec_chirp[v], vec_pos[v], chirp_len[vec_chirp[v]], what));
-  endtask
-
-  task automatic finish_test();
-    if (errors == 0) begin
-      $display("RESULT PASS %s seed=%0d", test_name, seed);
-      $finish;
-    end
-    $display("RESULT FAIL %s seed=%0d %s", test_name, seed, first_error);
-    $fatal(1, "%s failed with %0d errors", test_name, errors);
+  task automatic fail_vector(input string what, input int v);
+    fail($sformatf("cycle %0d vector %0d (chirp %0d pos %0d len %0d): %s", cyc, v,
+                   vec_chirp[v], vec_pos[v], chirp_len[vec_chirp[v]], what));
   endtask
 
   // Watchdog
   always @(posedge clk) begin
     if (cyc == MAX_CYC) begin
-      note_error($sformatf("watchdog after %0d cycles", cyc));
+      fail($sformatf("watchdog after %0d cycles", cyc));
       finish_test();
     end
   end
@@ -408,21 +392,21 @@ module tb_rim_store;
       expect_launch = (v == 0 || want_ready > vec_launch[v-1] + 1) ? want_ready : vec_launch[v-1] + 1;
       vec_launch[v] = cyc;
       if (cyc != expect_launch) begin
-        fail($sformatf("launch in cycle %0d, expected %0d", cyc, expect_launch), v);
+        fail_vector($sformatf("launch in cycle %0d, expected %0d", cyc, expect_launch), v);
       end
       if (launch.idx != RIM_IDX_W'(v % DEPTH)) begin
-        fail($sformatf("launch slot %0d", launch.idx), v);
+        fail_vector($sformatf("launch slot %0d", launch.idx), v);
       end
       if (launch.first != vec_first[v] || launch.sel != vec_sel[v]) begin
-        fail("launch first or sel", v);
+        fail_vector("launch first or sel", v);
       end
       if (launch.last != (vec_pos[v] == chirp_len[c] - 1) ||
           launch.tag_error != (launch.last && chirp_tag[c])) begin
-        fail("launch last or tag error", v);
+        fail_vector("launch last or tag error", v);
       end
       if (int'(launch.ahead) != ((chirp_len[c] - 1 - vec_pos[v] < LOOK) ?
                                  chirp_len[c] - 1 - vec_pos[v] : LOOK)) begin
-        fail($sformatf("ahead %0d", launch.ahead), v);
+        fail_vector($sformatf("ahead %0d", launch.ahead), v);
       end
       launches++;
     end
@@ -432,24 +416,24 @@ module tb_rim_store;
       v = results;
       c = vec_chirp[v];
       if (cyc != vec_launch[v] + RIM_MASK_LAT) begin
-        fail("mask latency", v);
+        fail_vector("mask latency", v);
       end
       if (rd_data !== vec_data[v]) begin
-        fail("read data", v);
+        fail_vector("read data", v);
       end
       if (info.first != vec_first[v] || info.last != (vec_pos[v] == chirp_len[c] - 1) ||
           info.sel != vec_sel[v]) begin
-        fail("info tags", v);
+        fail_vector("info tags", v);
       end
       for (int ch = 0; ch < NUM_RX; ch++) begin
         count_bridge(v, ch);
         vec_masked[v][ch] = ref_mask(v, ch);
         if (mask[ch] != vec_masked[v][ch]) begin
-          fail($sformatf("mask of channel %0d is %0b", ch, mask[ch]), v);
+          fail_vector($sformatf("mask of channel %0d is %0b", ch, mask[ch]), v);
         end
         if (int'(taper_dist[ch]) != ref_dist(v, ch)) begin
-          fail($sformatf("distance of channel %0d is %0d, expected %0d", ch, taper_dist[ch],
-                         ref_dist(v, ch)), v);
+          fail_vector($sformatf("distance of channel %0d is %0d, expected %0d", ch, taper_dist[ch],
+                                ref_dist(v, ch)), v);
         end
       end
       if (info.last) begin
@@ -470,11 +454,11 @@ module tb_rim_store;
         if (int'(info.rpt_masked) != masked_vec || int'(info.rpt_bursts) != bursts ||
             info.rpt_heavy != (masked_vec > int'(active[vec_sel[v]].heavy_limit)) ||
             info.tag_error != chirp_tag[c]) begin
-          fail($sformatf("report %0d %0d %0b, expected %0d %0d", info.rpt_masked,
-                         info.rpt_bursts, info.rpt_heavy, masked_vec, bursts), v);
+          fail_vector($sformatf("report %0d %0d %0b, expected %0d %0d", info.rpt_masked,
+                                info.rpt_bursts, info.rpt_heavy, masked_vec, bursts), v);
         end
       end else if (info.rpt_masked != '0 || info.rpt_bursts != '0 || info.rpt_heavy) begin
-        fail("report off the last vector", v);
+        fail_vector("report off the last vector", v);
       end
       results++;
     end
@@ -486,15 +470,9 @@ module tb_rim_store;
 
   initial begin
     errors = 0;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "store";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    process::self().srandom(seed);
+    start_test("store");
     $display("TEST %s seed=%0d NUM_RX=%0d DEPTH=%0d DELAY=%0d", test_name, seed, NUM_RX, DEPTH,
              DELAY);
-    if (test_name != "store") begin
-      note_error($sformatf("unknown test %s", test_name));
-      finish_test();
-    end
     active[0] = random_settings(RIM_MODE_SUPPRESS);
     active[1] = random_settings(($urandom_range(0, 2) == 0) ? RIM_MODE_BYPASS : RIM_MODE_DETECT);
     $display("tb_rim_store: copy 0 pre %0d post %0d taper %0d gap %0d, copy 1 mode %0d pre %0d post %0d taper %0d gap %0d",
@@ -514,10 +492,10 @@ module tb_rim_store;
     rst_n <= 1'b1;
     wait (cyc >= vec_cycle[num_vec-1] + 200);
     if (results != num_vec || launches != num_vec) begin
-      note_error($sformatf("%0d vectors, %0d launched, %0d results", num_vec, launches, results));
+      fail($sformatf("%0d vectors, %0d launched, %0d results", num_vec, launches, results));
     end
     if (busy) begin
-      note_error("busy after the drain");
+      fail("busy after the drain");
     end
     $display("tb_rim_store: %0d vectors in %0d chirps", num_vec, CHIRPS);
     $display("tb_rim_store: bridged alone %0d, at exactly GAP %0d, cut by the chirp's end %0d",
