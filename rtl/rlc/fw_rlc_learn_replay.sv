@@ -12,13 +12,13 @@ module fw_rlc_learn_replay
   input  logic                      i_word,
   input  logic                      i_word_start,
   input  logic                      i_word_sat,
-  input  logic [RLC_SHIFT_W-1:0]    i_seg_shift,
+  input  logic [   RLC_SHIFT_W-1:0] i_seg_shift,
   input  logic                      i_node_push,
-  input  logic [RLC_NODE_W-1:0]     i_node_value,
+  input  logic [    RLC_NODE_W-1:0] i_node_value,
   output logic                      o_tau_valid,
-  output logic [RLC_NODE_W-1:0]     o_tau_corr,
+  output logic [    RLC_NODE_W-1:0] o_tau_corr,
   output logic                      o_mark,
-  output logic [RLC_NODE_W-1:0]     o_mark_node,
+  output logic [    RLC_NODE_W-1:0] o_mark_node,
   output logic                      o_mark_close,
   output logic                      o_mark_open,
   output logic                      o_mark_end,
@@ -29,12 +29,12 @@ module fw_rlc_learn_replay
   // Types and constants
   // ==========================================================================
 
-  localparam int STAMP_W    = RLC_MEAS_LAT_W;
-  localparam int SEG_W      = RLC_SHIFT_MAX;
-  localparam int FRAC_W     = RLC_SHIFT_MAX;
-  localparam int SEG_IDX_W  = RLC_NODE_IDX_W + 1;
-  localparam int INTERP_W   = RLC_NODE_W + 2;
-  localparam int AGE_W      = $clog2(RLC_TICK_CYCLES);
+  localparam int STAMP_W = RLC_MEAS_LAT_W;
+  localparam int SEG_W = RLC_SHIFT_MAX;
+  localparam int FRAC_W = RLC_SHIFT_MAX;
+  localparam int SEG_IDX_W = RLC_NODE_IDX_W + 1;
+  localparam int INTERP_W = RLC_NODE_W + 2;
+  localparam int AGE_W = $clog2(RLC_TICK_CYCLES);
 
   // A word waits at most MEAS_LAT + 1 cycles, and words are four cycles apart
   localparam int WORD_DEPTH = (2 ** RLC_MEAS_LAT_W) / RLC_TICK_CYCLES;
@@ -46,18 +46,18 @@ module fw_rlc_learn_replay
   // most 16 learned ramps push their first three nodes, and the later nodes
   // of all ramps are at least 4 x 16 cycles apart.
   localparam int FIRST_NODES = 3;
-  localparam int NODE_BOUND  = FIRST_NODES * RLC_RECORD_DEPTH +
-                               (2 ** RLC_MEAS_LAT_W) / (RLC_TICK_CYCLES * (2 ** RLC_SHIFT_MIN));
+  localparam int LATER_NODES = (2 ** RLC_MEAS_LAT_W) / (RLC_TICK_CYCLES * (2 ** RLC_SHIFT_MIN));
+  localparam int NODE_BOUND = FIRST_NODES * RLC_RECORD_DEPTH + LATER_NODES;
 
-  localparam logic [SEG_IDX_W-1:0] LAST_NODE  = SEG_IDX_W'(RLC_NODES - 1);
+  localparam logic [SEG_IDX_W-1:0] LAST_NODE = SEG_IDX_W'(RLC_NODES - 1);
   localparam logic [SEG_IDX_W-1:0] PAST_NODES = SEG_IDX_W'(RLC_NODES);
   localparam logic [SEG_IDX_W-1:0] LAST_AHEAD = SEG_IDX_W'(RLC_NODES - 3);
-  localparam logic [AGE_W-1:0]     LAST_AGE   = AGE_W'(RLC_TICK_CYCLES - 1);
-  localparam logic [FRAC_W-1:0]    FRAC_HALF  = {1'b1, {(FRAC_W - 1) {1'b0}}};
+  localparam logic [AGE_W-1:0] LAST_AGE = AGE_W'(RLC_TICK_CYCLES - 1);
+  localparam logic [FRAC_W-1:0] FRAC_HALF = {1'b1, {(FRAC_W - 1) {1'b0}}};
 
   // Low SEG_SHIFT bits of a value, left-aligned in FRAC_W bits by a shift
   // of FRAC_W - SEG_SHIFT
-  function automatic logic [FRAC_W-1:0] frac_of(input logic [INTERP_W-1:0]    value,
+  function automatic logic [FRAC_W-1:0] frac_of(input logic [INTERP_W-1:0] value,
                                                 input logic [RLC_SHIFT_W-1:0] align);
     return FRAC_W'(value << align);
   endfunction
@@ -72,101 +72,103 @@ module fw_rlc_learn_replay
   // Signals
   // ==========================================================================
 
-  word_t                    word_in;
-  word_t                    word_head;
-  logic                     word_empty;
-  logic                     word_full;
-  logic [RLC_SHIFT_W-1:0]   shift_head;
-  logic                     shift_empty;
-  logic                     shift_full;
-  logic [RLC_NODE_W-1:0]    node_head;
-  logic                     node_empty;
-  logic                     node_full;
-  logic [NODE_LVL_W-1:0]    node_level;
-  logic [WORD_LVL_W-1:0]    word_level;
+  word_t                   word_in;
+  word_t                   word_head;
+  logic                    word_empty;
+  logic                    word_full;
+  logic  [RLC_SHIFT_W-1:0] shift_head;
+  logic                    shift_empty;
+  logic                    shift_full;
+  logic  [ RLC_NODE_W-1:0] node_head;
+  logic                    node_empty;
+  logic                    node_full;
+  logic  [ NODE_LVL_W-1:0] node_level;
+  logic  [ WORD_LVL_W-1:0] word_level;
   // The shift queue level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [SHIFT_LVL_W-1:0]   shift_level;
+  logic  [SHIFT_LVL_W-1:0] shift_level;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                     node_pop;
+  logic                    node_pop;
 
-  logic [STAMP_W-1:0]       due_age_r;
-  logic [STAMP_W-1:0]       due_stamp_r;
-  logic                     no_wait_r;
-  logic                     word_due_r;
-  word_t                    due_word_r;
-  logic                     word_due;
-  logic                     next_is_new;
-  logic                     start_now;
-  logic                     cont_now;
-  logic                     span_ends;
+  logic  [    STAMP_W-1:0] due_age_r;
+  logic  [    STAMP_W-1:0] due_stamp_r;
+  logic                    no_wait_r;
+  logic                    word_due_r;
+  word_t                   due_word_r;
+  logic                    word_due;
+  logic                    next_is_new;
+  logic                    start_now;
+  logic                    cont_now;
+  logic                    span_ends;
 
-  logic                     span_r;
-  logic                     sat_r;
-  logic                     win_r;
-  logic [AGE_W-1:0]         age_r;
-  logic [RLC_SHIFT_W-1:0]   shift_r;
-  logic [SEG_W-1:0]         pos_r;
-  logic [SEG_IDX_W-1:0]     seg_r;
-  logic [RLC_NODE_W-1:0]    corr_r;
-  logic [FRAC_W-1:0]        frac_r;
-  logic [RLC_NODE_W-1:0]    cur_r;
-  logic [RLC_NODE_W-1:0]    next_r;
-  logic [RLC_NODE_W-1:0]    ahead_r;
-  logic                     second_r;
-  logic                     first_r;
-  logic                     phase_a_r;
-  logic                     phase_b_r;
-  logic [RLC_NODE_W-1:0]    base_r;
-  logic [RLC_NODE_W-1:0]    step_hi_r;
-  logic [RLC_NODE_W-1:0]    cand_corr_r;
-  logic [FRAC_W-1:0]        cand_frac_r;
-  logic                     carry_r;
-  logic [RLC_NODE_W-1:0]    slope_hi_r;
-  logic [FRAC_W-1:0]        slope_lo_r;
-  logic [RLC_NODE_W-1:0]    first_hi_r;
-  logic [FRAC_W-1:0]        first_lo_r;
-  logic [RLC_SHIFT_W-1:0]   align_r;
-  logic [FRAC_W-1:0]        second_lo_r;
-  logic [RLC_NODE_W-1:0]    second_hi_r;
-  logic                     borrow_r;
-  logic                     ahead_new_r;
-  logic                     delta_new_r;
-  logic [INTERP_W-1:0]      delta_r;
-  logic [RLC_NODE_W-1:0]    ahead_hi_r;
-  logic [FRAC_W-1:0]        ahead_lo_r;
+  logic                    span_r;
+  logic                    sat_r;
+  logic                    win_r;
+  logic  [      AGE_W-1:0] age_r;
+  logic  [RLC_SHIFT_W-1:0] shift_r;
+  logic  [      SEG_W-1:0] pos_r;
+  logic  [  SEG_IDX_W-1:0] seg_r;
+  logic  [ RLC_NODE_W-1:0] corr_r;
+  logic  [     FRAC_W-1:0] frac_r;
+  logic  [ RLC_NODE_W-1:0] cur_r;
+  logic  [ RLC_NODE_W-1:0] next_r;
+  logic  [ RLC_NODE_W-1:0] ahead_r;
+  logic                    second_r;
+  logic                    first_r;
+  logic                    phase_a_r;
+  logic                    phase_b_r;
+  logic  [ RLC_NODE_W-1:0] base_r;
+  logic  [ RLC_NODE_W-1:0] step_hi_r;
+  logic  [ RLC_NODE_W-1:0] cand_corr_r;
+  logic  [     FRAC_W-1:0] cand_frac_r;
+  logic                    carry_r;
+  logic  [ RLC_NODE_W-1:0] slope_hi_r;
+  logic  [     FRAC_W-1:0] slope_lo_r;
+  logic  [ RLC_NODE_W-1:0] first_hi_r;
+  logic  [     FRAC_W-1:0] first_lo_r;
+  logic  [RLC_SHIFT_W-1:0] align_r;
+  logic  [     FRAC_W-1:0] second_lo_r;
+  logic  [ RLC_NODE_W-1:0] second_hi_r;
+  logic                    borrow_r;
+  logic                    ahead_new_r;
+  logic                    delta_new_r;
+  logic  [   INTERP_W-1:0] delta_r;
+  logic  [ RLC_NODE_W-1:0] ahead_hi_r;
+  logic  [     FRAC_W-1:0] ahead_lo_r;
 
-  logic                     span_nxt;
-  logic                     sat_nxt;
-  logic                     win_nxt;
-  logic [AGE_W-1:0]         age_nxt;
-  logic [RLC_SHIFT_W-1:0]   shift_nxt;
-  logic [SEG_W-1:0]         pos_nxt;
-  logic [SEG_IDX_W-1:0]     seg_nxt;
-  logic [RLC_NODE_W-1:0]    corr_nxt;
-  logic [FRAC_W-1:0]        frac_nxt;
-  logic [RLC_NODE_W-1:0]    cur_nxt;
-  logic [RLC_NODE_W-1:0]    next_nxt;
-  logic [RLC_NODE_W-1:0]    ahead_nxt;
-  logic                     second_nxt;
-  logic                     first_nxt;
+  logic                    span_nxt;
+  logic                    sat_nxt;
+  logic                    win_nxt;
+  logic  [      AGE_W-1:0] age_nxt;
+  logic  [RLC_SHIFT_W-1:0] shift_nxt;
+  logic  [      SEG_W-1:0] pos_nxt;
+  logic  [  SEG_IDX_W-1:0] seg_nxt;
+  logic  [ RLC_NODE_W-1:0] corr_nxt;
+  logic  [     FRAC_W-1:0] frac_nxt;
+  logic  [ RLC_NODE_W-1:0] cur_nxt;
+  logic  [ RLC_NODE_W-1:0] next_nxt;
+  logic  [ RLC_NODE_W-1:0] ahead_nxt;
+  logic                    second_nxt;
+  logic                    first_nxt;
 
-  logic [SEG_W-1:0]         seg_mask;
-  logic [SEG_W-1:0]         seg_half;
-  logic                     seg_wrap;
-  logic [SEG_W-1:0]         step_pos;
-  logic [SEG_IDX_W-1:0]     step_seg;
-  logic                     ahead_pop;
-  logic [RLC_SHIFT_W-1:0]   start_align;
-  logic [FRAC_W-1:0]        second_lo;
-  logic [FRAC_W-1:0]        first_diff;
-  logic [FRAC_W:0]          frac_sum;
-  logic [INTERP_W-1:0]      corr_sum;
+  logic  [      SEG_W-1:0] seg_mask;
+  logic  [      SEG_W-1:0] seg_half;
+  logic                    seg_wrap;
+  logic  [      SEG_W-1:0] step_pos;
+  logic  [  SEG_IDX_W-1:0] step_seg;
+  logic                    ahead_pop;
+  logic  [RLC_SHIFT_W-1:0] start_align;
+  logic  [     FRAC_W-1:0] second_lo;
+  logic  [     FRAC_W-1:0] first_diff;
+  logic  [       FRAC_W:0] frac_sum;
+  logic  [   INTERP_W-1:0] candidate_wide;
+  logic  [   INTERP_W-1:0] step_wide;
+  logic  [   INTERP_W-1:0] corr_sum;
 
-  logic                     mark;
-  logic [RLC_NODE_W-1:0]    mark_node;
-  logic                     mark_close;
-  logic                     mark_open;
+  logic                    mark;
+  logic  [ RLC_NODE_W-1:0] mark_node;
+  logic                    mark_close;
+  logic                    mark_open;
 
   // ==========================================================================
   // Queues
@@ -266,9 +268,9 @@ module fw_rlc_learn_replay
   // Position in the segment
   // ==========================================================================
 
-  assign seg_mask   = ~({SEG_W{1'b1}} << shift_r);
-  assign seg_half   = seg_mask ^ (seg_mask >> 1);
-  assign seg_wrap   = (pos_r == seg_mask);
+  assign seg_mask  = ~({SEG_W{1'b1}} << shift_r);
+  assign seg_half  = seg_mask ^ (seg_mask >> 1);
+  assign seg_wrap  = (pos_r == seg_mask);
 
   always_comb begin
     step_pos = pos_r + SEG_W'(1);
@@ -383,36 +385,37 @@ module fw_rlc_learn_replay
   // The same split of the slope as in the playback, one word ahead. The
   // candidate for the next word is ready when that word is due, and every
   // register has at most one adder in front of it.
-  assign ahead_pop   = cont_now && (step_pos == SEG_W'(1)) && (step_seg <= LAST_AHEAD);
-  assign start_align = RLC_SHIFT_W'(FRAC_W) - shift_head;
-  assign second_lo   = frac_of(INTERP_W'($signed(node_head)), align_r);
-  assign first_diff  = second_lo_r - first_lo_r;
-  assign frac_sum    = {1'b0, frac_r} + {1'b0, slope_lo_r};
-  assign corr_sum    = INTERP_W'($signed(cand_corr_r)) + INTERP_W'($signed(step_hi_r)) +
-                       INTERP_W'(carry_r);
+  assign candidate_wide = INTERP_W'($signed(cand_corr_r));
+  assign step_wide      = INTERP_W'($signed(step_hi_r));
+  assign ahead_pop      = cont_now && (step_pos == SEG_W'(1)) && (step_seg <= LAST_AHEAD);
+  assign start_align    = RLC_SHIFT_W'(FRAC_W) - shift_head;
+  assign second_lo      = frac_of(INTERP_W'($signed(node_head)), align_r);
+  assign first_diff     = second_lo_r - first_lo_r;
+  assign frac_sum       = {1'b0, frac_r} + {1'b0, slope_lo_r};
+  assign corr_sum       = candidate_wide + step_wide + INTERP_W'(carry_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cand_corr_r  <= '0;
-      cand_frac_r  <= '0;
-      carry_r      <= 1'b0;
-      slope_hi_r   <= '0;
-      slope_lo_r   <= '0;
-      first_hi_r   <= '0;
-      first_lo_r   <= '0;
-      align_r      <= RLC_SHIFT_W'(FRAC_W - RLC_SHIFT_RESET);
-      second_lo_r  <= '0;
-      second_hi_r  <= '0;
-      borrow_r     <= 1'b0;
-      base_r       <= '0;
-      step_hi_r    <= '0;
-      phase_a_r    <= 1'b0;
-      phase_b_r    <= 1'b0;
-      ahead_new_r  <= 1'b0;
-      delta_new_r  <= 1'b0;
-      delta_r      <= '0;
-      ahead_hi_r   <= '0;
-      ahead_lo_r   <= '0;
+      cand_corr_r <= '0;
+      cand_frac_r <= '0;
+      carry_r     <= 1'b0;
+      slope_hi_r  <= '0;
+      slope_lo_r  <= '0;
+      first_hi_r  <= '0;
+      first_lo_r  <= '0;
+      align_r     <= RLC_SHIFT_W'(FRAC_W - RLC_SHIFT_RESET);
+      second_lo_r <= '0;
+      second_hi_r <= '0;
+      borrow_r    <= 1'b0;
+      base_r      <= '0;
+      step_hi_r   <= '0;
+      phase_a_r   <= 1'b0;
+      phase_b_r   <= 1'b0;
+      ahead_new_r <= 1'b0;
+      delta_new_r <= 1'b0;
+      delta_r     <= '0;
+      ahead_hi_r  <= '0;
+      ahead_lo_r  <= '0;
     end else begin
       // Node 0 split as it is popped, and the low parts of node 1 against it
       if (start_now) begin
@@ -531,52 +534,56 @@ module fw_rlc_learn_replay
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // verilog_format: off
-  a_word_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_word |-> !word_full || word_due)
+  a_word_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_word |-> !word_full || word_due)
   else $error("fw_rlc_learn_replay: word queue overflow");
 
-  a_shift_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_shift_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_word && i_word_start) |-> !shift_full || start_now)
   else $error("fw_rlc_learn_replay: shift queue overflow");
 
-  a_node_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_node_push |-> !node_full || node_pop)
+  a_node_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_node_push |-> !node_full || node_pop)
   else $error("fw_rlc_learn_replay: node queue overflow");
 
-  a_node_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    node_level <= NODE_LVL_W'(NODE_BOUND))
+  a_node_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) node_level <= NODE_LVL_W'(NODE_BOUND))
   else $error("fw_rlc_learn_replay: node queue above its bound of %0d", NODE_BOUND);
 
-  a_node_pop : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    node_pop |-> !node_empty)
+  a_node_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) node_pop |-> !node_empty)
   else $error("fw_rlc_learn_replay: node missing at its replay");
 
-  a_shift_pop : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    start_now |-> !shift_empty)
+  a_shift_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_now |-> !shift_empty)
   else $error("fw_rlc_learn_replay: ramp start without its segment shift");
 
-  a_corr_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    phase_b_r |->
-      ($signed(corr_sum) == $signed(INTERP_W'($signed(corr_sum[RLC_NODE_W-1:0])))))
+  logic correction_fits;
+  assign correction_fits = (corr_sum == INTERP_W'($signed(corr_sum[RLC_NODE_W-1:0])));
+
+  a_corr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_b_r |-> correction_fits)
   else $error("fw_rlc_learn_replay: correction left the node range");
 
-  a_word_spacing : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_word_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cont_now |-> span_r && (age_r == LAST_AGE))
   else $error("fw_rlc_learn_replay: ramp word off the four-cycle grid");
 
-  a_single_pop : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    second_r |-> !start_now && !ahead_pop)
+  a_single_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) second_r |-> !start_now && !ahead_pop)
   else $error("fw_rlc_learn_replay: two node pops in one cycle");
 
-  a_word_head : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_word_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     word_due |-> !word_empty && (word_head == due_word_r) && (word_head.stamp == due_stamp_r))
   else $error("fw_rlc_learn_replay: word found ahead is not the head due now");
 
-  a_word_late : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_word_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !word_empty |-> ((i_now - word_head.stamp - STAMP_W'(1)) <= (due_age_r - STAMP_W'(1))))
   else $error("fw_rlc_learn_replay: word passed its replay cycle");
-  // verilog_format: on
 
   // Nodes popped for each ramp against the nodes pushed for it. Node 0 of a
   // ramp is pushed in the cycle its first word leaves the playback.
@@ -590,18 +597,21 @@ module fw_rlc_learn_replay
       popped = 0;
     end else begin
       if (i_word && i_word_start) begin
-        a_first_push : assert (i_node_push)
+        a_first_push :
+        assert (i_node_push)
         else $error("fw_rlc_learn_replay: first word without node 0");
         pushed_q.push_back(1);
       end else if (i_node_push) begin
-        a_push_owner : assert (pushed_q.size() != 0)
+        a_push_owner :
+        assert (pushed_q.size() != 0)
         else $error("fw_rlc_learn_replay: node pushed outside a learned ramp");
         if (pushed_q.size() != 0) begin
           pushed_q[pushed_q.size()-1] = pushed_q[pushed_q.size()-1] + 1;
         end
       end
       if (span_ends) begin
-        a_pop_count : assert ((pushed_q.size() != 0) && (popped == pushed_q[0]))
+        a_pop_count :
+        assert ((pushed_q.size() != 0) && (popped == pushed_q[0]))
         else $error("fw_rlc_learn_replay: replay popped %0d nodes of a ramp", popped);
         if (pushed_q.size() != 0) begin
           void'(pushed_q.pop_front());

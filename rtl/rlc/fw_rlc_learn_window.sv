@@ -10,22 +10,22 @@ module fw_rlc_learn_window
 ) (
   input  logic                      i_clk,
   input  logic                      i_rst_n,
-  input  logic [TS_W-1:0]           i_now,
+  input  logic [          TS_W-1:0] i_now,
   input  logic [RLC_MEAS_LAT_W-1:0] i_meas_lat,
-  input  logic [RLC_LEAD_W-1:0]     i_lead,
+  input  logic [    RLC_LEAD_W-1:0] i_lead,
   input  logic                      i_start,
-  input  logic [RLC_PROFILE_W-1:0]  i_profile,
+  input  logic [ RLC_PROFILE_W-1:0] i_profile,
   input  logic                      i_mark,
-  input  logic [RLC_NODE_W-1:0]     i_mark_node,
+  input  logic [    RLC_NODE_W-1:0] i_mark_node,
   input  logic                      i_mark_close,
   input  logic                      i_mark_open,
   input  logic                      i_mark_end,
   output logic                      o_in_window,
   output logic                      o_close,
-  output logic [RLC_NODE_W-1:0]     o_close_node,
+  output logic [    RLC_NODE_W-1:0] o_close_node,
   output logic [RLC_NODE_IDX_W-1:0] o_close_index,
   output logic                      o_end,
-  output logic [RLC_PROFILE_W-1:0]  o_profile,
+  output logic [ RLC_PROFILE_W-1:0] o_profile,
   output logic                      o_idle
 );
 
@@ -36,15 +36,15 @@ module fw_rlc_learn_window
   // A mark waits LEAD + 1 cycles. Within that many cycles each of at most
   // 16 learned ramps marks the end of its first window and its span end,
   // and all other marks are at least 4 x 16 cycles apart.
-  localparam int EDGE_MARKS  = 2;
-  localparam int MARK_DEPTH  = EDGE_MARKS * RLC_RECORD_DEPTH +
-                               (2 ** RLC_LEAD_W) / (RLC_TICK_CYCLES * (2 ** RLC_SHIFT_MIN));
-  localparam int MARK_LVL_W  = $clog2(MARK_DEPTH + 1);
-  localparam int REC_LVL_W   = $clog2(RLC_RECORD_DEPTH + 1);
+  localparam int EDGE_MARKS = 2;
+  localparam int OTHER_MARKS = (2 ** RLC_LEAD_W) / (RLC_TICK_CYCLES * (2 ** RLC_SHIFT_MIN));
+  localparam int MARK_DEPTH = EDGE_MARKS * RLC_RECORD_DEPTH + OTHER_MARKS;
+  localparam int MARK_LVL_W = $clog2(MARK_DEPTH + 1);
+  localparam int REC_LVL_W = $clog2(RLC_RECORD_DEPTH + 1);
 
   // Replay and window instants trail the sample by two and three cycles
-  localparam int REC_WAIT    = 2;
-  localparam int MARK_WAIT   = 1;
+  localparam int REC_WAIT = 2;
+  localparam int MARK_WAIT = 1;
 
   typedef struct packed {
     logic [TS_W-1:0]          stamp;
@@ -63,57 +63,61 @@ module fw_rlc_learn_window
   // Signals
   // ==========================================================================
 
-  record_t                     rec_in;
-  record_t                     rec_head;
-  logic                        rec_empty;
-  logic                        rec_full;
-  logic                        rec_due;
+  record_t                      rec_in;
+  record_t                      rec_head;
+  logic                         rec_empty;
+  logic                         rec_full;
+  logic                         rec_due;
 
-  mark_t                       mark_in;
-  mark_t                       mark_head;
-  logic                        mark_empty;
-  logic                        mark_full;
-  logic                        mark_due;
+  mark_t                        mark_in;
+  mark_t                        mark_head;
+  logic                         mark_empty;
+  logic                         mark_full;
+  logic                         mark_due;
 
-  logic [MARK_LVL_W-1:0]       mark_level;
+  logic    [    MARK_LVL_W-1:0] mark_level;
   // The record queue level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [REC_LVL_W-1:0]        rec_level;
+  logic    [     REC_LVL_W-1:0] rec_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic [TS_W-1:0]             rec_age_r;
-  logic [TS_W-1:0]             mark_age_r;
-  logic [TS_W-1:0]             rec_stamp_r;
-  logic [TS_W-1:0]             mark_stamp_r;
-  logic                        no_lead_r;
-  logic                        rec_due_r;
-  record_t                     due_rec_r;
-  logic                        mark_due_r;
-  mark_t                       due_mark_r;
-  logic                        mark_next_new;
+  logic    [          TS_W-1:0] rec_age_r;
+  logic    [          TS_W-1:0] mark_age_r;
+  logic    [          TS_W-1:0] rec_stamp_r;
+  logic    [          TS_W-1:0] mark_stamp_r;
+  logic                         no_lead_r;
+  logic                         rec_due_r;
+  record_t                      due_rec_r;
+  logic                         mark_due_r;
+  mark_t                        due_mark_r;
+  logic                         mark_next_new;
 
-  logic                        busy_r;
-  logic                        in_win_r;
-  logic [RLC_NODE_IDX_W-1:0]   index_r;
-  logic [RLC_PROFILE_W-1:0]    profile_r;
-  logic                        busy_nxt;
-  logic                        in_win_nxt;
-  logic [RLC_NODE_IDX_W-1:0]   index_nxt;
-  logic [RLC_PROFILE_W-1:0]    profile_nxt;
+  logic                         busy_r;
+  logic                         in_win_r;
+  logic    [RLC_NODE_IDX_W-1:0] index_r;
+  logic    [ RLC_PROFILE_W-1:0] profile_r;
+  logic                         busy_nxt;
+  logic                         in_win_nxt;
+  logic    [RLC_NODE_IDX_W-1:0] index_nxt;
+  logic    [ RLC_PROFILE_W-1:0] profile_nxt;
 
-  logic                        close_r;
-  logic [RLC_NODE_W-1:0]       close_node_r;
-  logic [RLC_NODE_IDX_W-1:0]   close_index_r;
-  logic                        end_r;
-  logic [RLC_PROFILE_W-1:0]    mark_profile_r;
+  logic                         close_r;
+  logic    [    RLC_NODE_W-1:0] close_node_r;
+  logic    [RLC_NODE_IDX_W-1:0] close_index_r;
+  logic                         end_r;
+  logic    [ RLC_PROFILE_W-1:0] mark_profile_r;
 
   // ==========================================================================
   // Queues
   // ==========================================================================
 
-  assign rec_in   = '{stamp: i_now, profile: i_profile};
-  assign mark_in  = '{stamp: i_now, node: i_mark_node, close: i_mark_close, open: i_mark_open,
-                      ends: i_mark_end};
+  assign rec_in.stamp   = i_now;
+  assign rec_in.profile = i_profile;
+  assign mark_in.stamp  = i_now;
+  assign mark_in.node   = i_mark_node;
+  assign mark_in.close  = i_mark_close;
+  assign mark_in.open   = i_mark_open;
+  assign mark_in.ends   = i_mark_end;
 
   fw_fifo #(
     .WIDTH($bits(record_t)),
@@ -180,8 +184,8 @@ module fw_rlc_learn_window
       mark_due_r <= 1'b0;
       due_mark_r <= '0;
     end else begin
-      rec_due_r  <= !rec_empty && !rec_due_r && (rec_head.stamp == rec_stamp_r + TS_W'(1));
-      due_rec_r  <= rec_head;
+      rec_due_r <= !rec_empty && !rec_due_r && (rec_head.stamp == rec_stamp_r + TS_W'(1));
+      due_rec_r <= rec_head;
       mark_due_r <= (!mark_empty && !mark_due_r && (mark_head.stamp == mark_stamp_r + TS_W'(1))) ||
                     (mark_next_new && i_mark && no_lead_r);
       due_mark_r <= mark_next_new ? mark_in : mark_head;
@@ -217,24 +221,24 @@ module fw_rlc_learn_window
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r        <= 1'b0;
-      in_win_r      <= 1'b0;
-      index_r       <= '0;
-      profile_r     <= '0;
-      close_r       <= 1'b0;
-      close_node_r  <= '0;
-      close_index_r <= '0;
-      end_r         <= 1'b0;
+      busy_r         <= 1'b0;
+      in_win_r       <= 1'b0;
+      index_r        <= '0;
+      profile_r      <= '0;
+      close_r        <= 1'b0;
+      close_node_r   <= '0;
+      close_index_r  <= '0;
+      end_r          <= 1'b0;
       mark_profile_r <= '0;
     end else begin
-      busy_r        <= busy_nxt;
-      in_win_r      <= in_win_nxt;
-      index_r       <= index_nxt;
-      profile_r     <= profile_nxt;
-      close_r       <= mark_due && due_mark_r.close;
-      close_node_r  <= due_mark_r.node;
-      close_index_r <= index_r;
-      end_r         <= mark_due && due_mark_r.ends;
+      busy_r         <= busy_nxt;
+      in_win_r       <= in_win_nxt;
+      index_r        <= index_nxt;
+      profile_r      <= profile_nxt;
+      close_r        <= mark_due && due_mark_r.close;
+      close_node_r   <= due_mark_r.node;
+      close_index_r  <= index_r;
+      end_r          <= mark_due && due_mark_r.ends;
       mark_profile_r <= profile_r;
     end
   end
@@ -252,48 +256,54 @@ module fw_rlc_learn_window
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // verilog_format: off
-  a_rec_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> !rec_full || rec_due)
+  a_rec_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !rec_full || rec_due)
   else $error("fw_rlc_learn_window: record queue overflow");
 
-  a_mark_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_mark |-> !mark_full || mark_due)
+  a_mark_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mark |-> !mark_full || mark_due)
   else $error("fw_rlc_learn_window: mark queue overflow");
 
-  a_mark_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_mark_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     mark_due |-> busy_r && (in_win_r || !due_mark_r.close))
   else $error("fw_rlc_learn_window: window mark outside a learned ramp");
 
-  a_start_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_start_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rec_due |-> !busy_r || (mark_due && due_mark_r.ends))
   else $error("fw_rlc_learn_window: ramp start while a ramp is open");
 
-  a_due_heads : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_due_heads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!rec_due || (!rec_empty && (rec_head == due_rec_r) && (rec_head.stamp == rec_stamp_r))) &&
     (!mark_due || (!mark_empty && (mark_head == due_mark_r) && (mark_head.stamp == mark_stamp_r))))
   else $error("fw_rlc_learn_window: entry found ahead is not the head due now");
 
-  a_mark_late : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_mark_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !mark_empty |-> ((i_now - mark_head.stamp) <= mark_age_r))
   else $error("fw_rlc_learn_window: mark passed its cycle");
 
-  a_rec_late : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_rec_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !rec_empty |-> ((i_now - rec_head.stamp) <= rec_age_r))
   else $error("fw_rlc_learn_window: ramp start passed its cycle");
 
-  a_rec_profile : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_rec_profile :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> (int'(i_profile) < NUM_PROFILES))
   else $error("fw_rlc_learn_window: learned ramp of a profile the build lacks");
 
-  a_window_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_window_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     mark_due && due_mark_r.open |-> (index_r != RLC_NODE_IDX_W'(RLC_NODES - 1)))
   else $error("fw_rlc_learn_window: more than 64 windows in a ramp");
 
-  a_open_close : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_open_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_mark && i_mark_open |-> i_mark_close && !i_mark_end)
   else $error("fw_rlc_learn_window: window opened at a span end");
-  // verilog_format: on
 `endif
 
 endmodule

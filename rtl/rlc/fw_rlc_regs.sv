@@ -7,47 +7,47 @@ module fw_rlc_regs
 #(
   parameter int NUM_PROFILES = 16
 ) (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // APB4 slave
-  input  logic                       i_psel,
-  input  logic                       i_penable,
-  input  logic                       i_pwrite,
-  input  logic [RLC_APB_ADDR_W-1:0]  i_paddr,
-  input  logic [RLC_APB_DATA_W-1:0]  i_pwdata,
-  input  logic [3:0]                 i_pstrb,
-  input  logic [2:0]                 i_pprot,
-  output logic [RLC_APB_DATA_W-1:0]  o_prdata,
-  output logic                       o_pready,
-  output logic                       o_pslverr,
-  output logic                       o_irq,
+  input  logic                      i_psel,
+  input  logic                      i_penable,
+  input  logic                      i_pwrite,
+  input  logic [RLC_APB_ADDR_W-1:0] i_paddr,
+  input  logic [RLC_APB_DATA_W-1:0] i_pwdata,
+  input  logic [               3:0] i_pstrb,
+  input  logic [               2:0] i_pprot,
+  output logic [RLC_APB_DATA_W-1:0] o_prdata,
+  output logic                      o_pready,
+  output logic                      o_pslverr,
+  output logic                      o_irq,
 
   // Settings
-  output rlc_shadow_t                o_shadow,
-  output rlc_learn_cfg_t             o_learn_cfg,
+  output rlc_shadow_t    o_shadow,
+  output rlc_learn_cfg_t o_learn_cfg,
 
   // Unit status
-  input  rlc_mode_e                  i_active_mode,
-  input  logic [RLC_IN_FLIGHT_W-1:0] i_in_flight,
-  input  logic                       i_clear_busy,
+  input rlc_mode_e                       i_active_mode,
+  input logic      [RLC_IN_FLIGHT_W-1:0] i_in_flight,
+  input logic                            i_clear_busy,
 
   // Node table
-  output rlc_apb_table_req_t         o_table,
-  input  logic                       i_table_ack,
-  input  logic [RLC_NODE_W-1:0]      i_table_rdata,
-  output logic                       o_clear,
+  output rlc_apb_table_req_t                  o_table,
+  input  logic                                i_table_ack,
+  input  logic               [RLC_NODE_W-1:0] i_table_rdata,
+  output logic                                o_clear,
 
   // Events
-  input  rlc_play_events_t           i_play_events,
-  input  rlc_learn_events_t          i_learn_events
+  input rlc_play_events_t  i_play_events,
+  input rlc_learn_events_t i_learn_events
 );
 
   // ==========================================================================
   // Types and constants
   // ==========================================================================
 
-  localparam int SEL_W   = 5;
+  localparam int SEL_W = 5;
   localparam int STATE_W = 3;
 
   typedef enum logic [SEL_W-1:0] {
@@ -82,22 +82,20 @@ module fw_rlc_regs
 
   // Counters in address order from LEARN_COUNT
   localparam int NUM_COUNTERS = 6;
-  localparam int CNT_LEARN    = 0;
-  localparam int CNT_SKIP     = 1;
-  localparam int CNT_MISS     = 2;
-  localparam int CNT_NSAT     = 3;
-  localparam int CNT_FSAT     = 4;
-  localparam int CNT_TAG      = 5;
-  localparam int CNT_IDX_W    = 3;
+  localparam int CNT_LEARN = 0;
+  localparam int CNT_SKIP = 1;
+  localparam int CNT_MISS = 2;
+  localparam int CNT_NSAT = 3;
+  localparam int CNT_FSAT = 4;
+  localparam int CNT_TAG = 5;
+  localparam int CNT_IDX_W = 3;
 
-  // verilog_format: off
-  localparam logic [RLC_APB_DATA_W-1:0] ID_WORD     = {RLC_ID_MAGIC, RLC_ID_MAJOR, RLC_ID_MINOR};
-  localparam logic [RLC_APB_DATA_W-1:0] BUILD_WORD  = RLC_APB_DATA_W'(NUM_PROFILES);
-  localparam logic [3:0]                FULL_STROBE = 4'hF;
-  localparam int                        WORD_W      = RLC_TABLE_ADDR_W;
-  localparam int                        ADDR_MSB    = RLC_APB_ADDR_W - 1;
-  localparam int                        SEG_LSB     = RLC_APB_WORD_LSB + RLC_PROFILE_W;
-  // verilog_format: on
+  localparam logic [RLC_APB_DATA_W-1:0] ID_WORD = {RLC_ID_MAGIC, RLC_ID_MAJOR, RLC_ID_MINOR};
+  localparam logic [RLC_APB_DATA_W-1:0] BUILD_WORD = RLC_APB_DATA_W'(NUM_PROFILES);
+  localparam logic [3:0] FULL_STROBE = 4'hF;
+  localparam int WORD_W = RLC_TABLE_ADDR_W;
+  localparam int ADDR_MSB = RLC_APB_ADDR_W - 1;
+  localparam int SEG_LSB = RLC_APB_WORD_LSB + RLC_PROFILE_W;
 
   // ==========================================================================
   // Address decode (setup cycle)
@@ -137,7 +135,7 @@ module fw_rlc_regs
           RLC_REG_NSAT_CNT, RLC_REG_FSAT_CNT, RLC_REG_TAG_CNT: begin
             decode_sel = SEL_COUNTER;
           end
-          default: ;
+          default:             ;
         endcase
       end
     end
@@ -147,7 +145,9 @@ module fw_rlc_regs
     decode_read_only = 1'b0;
     decode_learning  = 1'b0;
     case (decode_sel)
-      SEL_ID, SEL_BUILD, SEL_STATUS, SEL_RESIDUAL, SEL_RESID_INFO: decode_read_only = 1'b1;
+      SEL_ID, SEL_BUILD, SEL_STATUS, SEL_RESIDUAL, SEL_RESID_INFO: begin
+        decode_read_only = 1'b1;
+      end
       SEL_MEAS_LAT, SEL_LEAD, SEL_GAIN_SHIFT, SEL_NODE_LIMIT, SEL_CONV_THRESH: begin
         decode_learning = 1'b1;
       end
@@ -172,35 +172,35 @@ module fw_rlc_regs
   // APB transfer control
   // ==========================================================================
 
-  apb_state_e                        state_r;
-  sel_e                              sel_r;
-  logic       [WORD_W-1:0]           word_r;
-  logic                              write_r;
-  logic                              fixed_error_r;
-  logic                              learn_guard_r;
-  logic                              clear_guard_r;
-  logic                              clear_cmd_r;
-  logic                              error_r;
-  logic                              table_req_r;
-  logic       [RLC_NODE_W-1:0]       table_wdata_r;
-  logic                              pready_r;
-  logic                              pslverr_r;
-  logic       [RLC_APB_DATA_W-1:0]   prdata_r;
-  logic       [RLC_APB_DATA_W-1:0]   rdata_r;
-  logic                              clear_r;
+  apb_state_e                      state_r;
+  sel_e                            sel_r;
+  logic       [        WORD_W-1:0] word_r;
+  logic                            write_r;
+  logic                            fixed_error_r;
+  logic                            learn_guard_r;
+  logic                            clear_guard_r;
+  logic                            clear_cmd_r;
+  logic                            error_r;
+  logic                            table_req_r;
+  logic       [    RLC_NODE_W-1:0] table_wdata_r;
+  logic                            pready_r;
+  logic                            pslverr_r;
+  logic       [RLC_APB_DATA_W-1:0] prdata_r;
+  logic       [RLC_APB_DATA_W-1:0] rdata_r;
+  logic                            clear_r;
 
-  rlc_mode_e                         mode_r;
-  logic       [RLC_APB_DATA_W-1:0]   read_word;
-  logic                              setup;
-  logic                              learn_busy;
-  logic                              mode_busy;
-  logic                              access_error;
-  logic                              reg_write;
-  logic       [RLC_APB_DATA_W-1:0]   table_word;
+  rlc_mode_e                       mode_r;
+  logic       [RLC_APB_DATA_W-1:0] read_word;
+  logic                            setup;
+  logic                            learn_busy;
+  logic                            mode_busy;
+  logic                            access_error;
+  logic                            reg_write;
+  logic       [RLC_APB_DATA_W-1:0] table_word;
 
-  assign setup      = (state_r == APB_IDLE) && i_psel && !i_penable;
+  assign setup = (state_r == APB_IDLE) && i_psel && !i_penable;
   assign learn_busy = (i_active_mode == RLC_MODE_LEARN) || (i_in_flight != '0);
-  assign mode_busy  = (i_active_mode != RLC_MODE_BYPASS) || (mode_r != RLC_MODE_BYPASS);
+  assign mode_busy = (i_active_mode != RLC_MODE_BYPASS) || (mode_r != RLC_MODE_BYPASS);
 
   // Verdict of the first access cycle
   assign access_error = fixed_error_r
@@ -208,7 +208,7 @@ module fw_rlc_regs
                      || (clear_guard_r && i_clear_busy)
                      || (clear_cmd_r && mode_busy);
 
-  assign reg_write  = (state_r == APB_READY) && write_r && !error_r && (sel_r != SEL_TABLE);
+  assign reg_write = (state_r == APB_READY) && write_r && !error_r && (sel_r != SEL_TABLE);
   assign table_word = RLC_APB_DATA_W'($signed(i_table_rdata));
 
   always_ff @(posedge i_clk) begin
@@ -227,17 +227,17 @@ module fw_rlc_regs
       case (state_r)
         APB_IDLE: begin
           if (setup) begin
-            state_r       <= APB_ACCESS;
-            sel_r         <= decode_sel;
-            word_r        <= i_paddr[RLC_APB_WORD_LSB+:WORD_W];
-            write_r       <= i_pwrite;
+            state_r <= APB_ACCESS;
+            sel_r <= decode_sel;
+            word_r <= i_paddr[RLC_APB_WORD_LSB+:WORD_W];
+            write_r <= i_pwrite;
             fixed_error_r <= (decode_sel == SEL_NONE)
                           || (i_pwrite && (decode_read_only || decode_bad_value
                                            || (i_pstrb != FULL_STROBE)));
             learn_guard_r <= i_pwrite && (decode_learning || decode_clear
                                           || (decode_sel == SEL_TABLE));
             clear_guard_r <= (decode_sel == SEL_TABLE) || (i_pwrite && decode_clear);
-            clear_cmd_r   <= i_pwrite && decode_clear;
+            clear_cmd_r <= i_pwrite && decode_clear;
           end
         end
         APB_ACCESS: begin
@@ -299,10 +299,10 @@ module fw_rlc_regs
   // Reset is synchronous, so the output flops only clear at the first edge.
   // Gate them with the reset input to keep the APB outputs and the interrupt
   // low from the start of reset.
-  assign o_pready  = pready_r && i_rst_n;
-  assign o_pslverr = pslverr_r && i_rst_n;
-  assign o_prdata  = i_rst_n ? prdata_r : '0;
-  assign o_clear   = clear_r;
+  assign o_pready      = pready_r && i_rst_n;
+  assign o_pslverr     = pslverr_r && i_rst_n;
+  assign o_prdata      = i_rst_n ? prdata_r : '0;
+  assign o_clear       = clear_r;
 
   assign o_table.req   = table_req_r;
   assign o_table.write = write_r;
@@ -313,14 +313,14 @@ module fw_rlc_regs
   // Settings
   // ==========================================================================
 
-  logic [NUM_PROFILES-1:0]   prof_en_r;
-  logic [RLC_SHIFT_W-1:0]    seg_shift_r [RLC_MAX_PROFILES];
+  logic [  NUM_PROFILES-1:0] prof_en_r;
+  logic [   RLC_SHIFT_W-1:0] seg_shift_r   [RLC_MAX_PROFILES];
   logic [RLC_MEAS_LAT_W-1:0] meas_lat_r;
-  logic [RLC_LEAD_W-1:0]     lead_r;
-  logic [RLC_GAIN_W-1:0]     gain_shift_r;
-  logic [RLC_LIMIT_W-1:0]    node_limit_r;
-  logic [RLC_COUNT_W-1:0]    conv_thresh_r;
-  logic [RLC_NUM_IRQ-1:0]    irq_en_r;
+  logic [    RLC_LEAD_W-1:0] lead_r;
+  logic [    RLC_GAIN_W-1:0] gain_shift_r;
+  logic [   RLC_LIMIT_W-1:0] node_limit_r;
+  logic [   RLC_COUNT_W-1:0] conv_thresh_r;
+  logic [   RLC_NUM_IRQ-1:0] irq_en_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -340,7 +340,7 @@ module fw_rlc_regs
         SEL_GAIN_SHIFT:  gain_shift_r <= i_pwdata[RLC_GAIN_W-1:0];
         SEL_NODE_LIMIT:  node_limit_r <= i_pwdata[RLC_LIMIT_W-1:0];
         SEL_CONV_THRESH: conv_thresh_r <= i_pwdata[RLC_COUNT_W-1:0];
-        default: ;
+        default:         ;
       endcase
     end
   end
@@ -378,7 +378,7 @@ module fw_rlc_regs
   // Residual
   // ==========================================================================
 
-  logic [RLC_COUNT_W-1:0]   residual_r;
+  logic [  RLC_COUNT_W-1:0] residual_r;
   logic [RLC_PROFILE_W-1:0] resid_profile_r;
   logic                     resid_written_r;
   logic                     resid_go;
@@ -421,11 +421,9 @@ module fw_rlc_regs
   end
 
   // An event in the clear cycle sets its bit again
-  assign irq_clear      = (reg_write && (sel_r == SEL_IRQ_STATUS))
-                        ? i_pwdata[RLC_NUM_IRQ-1:0] : '0;
+  assign irq_clear = (reg_write && (sel_r == SEL_IRQ_STATUS)) ? i_pwdata[RLC_NUM_IRQ-1:0] : '0;
   assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_events;
-  assign irq_en_nxt     = (reg_write && (sel_r == SEL_IRQ_EN))
-                        ? i_pwdata[RLC_NUM_IRQ-1:0] : irq_en_r;
+  assign irq_en_nxt = (reg_write && (sel_r == SEL_IRQ_EN)) ? i_pwdata[RLC_NUM_IRQ-1:0] : irq_en_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -446,7 +444,7 @@ module fw_rlc_regs
   // ==========================================================================
 
   logic [NUM_COUNTERS-1:0] count_events;
-  logic [RLC_COUNT_W-1:0]  count_r [NUM_COUNTERS];
+  logic [ RLC_COUNT_W-1:0] count_r      [NUM_COUNTERS];
 
   always_comb begin
     count_events            = '0;
@@ -467,7 +465,7 @@ module fw_rlc_regs
 
     assign count_clear = reg_write && (sel_r == SEL_COUNTER)
                       && (word_r[CNT_IDX_W-1:0] == CNT_IDX_W'(c));
-    assign count_inc   = count_r[c] + 1'b1;
+    assign count_inc = count_r[c] + 1'b1;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -489,16 +487,18 @@ module fw_rlc_regs
   logic [RLC_APB_DATA_W-1:0] count_word;
 
   always_comb begin
-    status_word                                         = '0;
-    status_word[RLC_STATUS_LEARN_BUSY]                  = learn_busy;
-    status_word[RLC_STATUS_CLEAR_BUSY]                  = i_clear_busy;
-    status_word[RLC_STATUS_MODE_LSB+:RLC_MODE_W]        = i_active_mode;
-    status_word[RLC_STATUS_FLIGHT_LSB+:RLC_IN_FLIGHT_W] = i_in_flight;
+    status_word                                           = '0;
+    status_word[RLC_STATUS_LEARN_BUSY]                    = learn_busy;
+    status_word[RLC_STATUS_CLEAR_BUSY]                    = i_clear_busy;
+    status_word[RLC_STATUS_MODE_LSB+:RLC_MODE_W]          = i_active_mode;
+    status_word[RLC_STATUS_FLIGHT_LSB+:RLC_IN_FLIGHT_W]   = i_in_flight;
 
     resid_info_word                                       = '0;
     resid_info_word[RLC_RESID_PROFILE_LSB+:RLC_PROFILE_W] = resid_profile_r;
     resid_info_word[RLC_RESID_VALID]                      = resid_written_r;
+  end
 
+  always_comb begin
     count_word = '0;
     for (int c = 0; c < NUM_COUNTERS; c++) begin
       if (word_r[CNT_IDX_W-1:0] == CNT_IDX_W'(c)) begin
@@ -552,56 +552,85 @@ module fw_rlc_regs
     end
   end
 
-  // verilog_format: off
-  a_ready_in_access : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pready |-> i_psel && i_penable)
+  a_ready_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable)
   else $error("fw_rlc_regs: PREADY outside an access cycle");
 
-  a_error_with_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pslverr |-> o_pready)
+  a_error_with_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready)
   else $error("fw_rlc_regs: PSLVERR without PREADY");
 
-  a_data_zero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_data_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!o_pready || write_r || o_pslverr) |-> (o_prdata == '0))
   else $error("fw_rlc_regs: PRDATA not zero outside a read");
 
-  a_register_waits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_register_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pready && ((sel_r != SEL_TABLE) || error_r) |-> (wait_states == RLC_REG_WAIT))
   else $error("fw_rlc_regs: register access without exactly two wait states");
 
-  a_table_waits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_table_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pready |-> (wait_states >= RLC_REG_WAIT) && (wait_states <= RLC_APB_MAX_WAIT))
   else $error("fw_rlc_regs: table access outside 2 to 16 wait states");
 
-  a_master_holds : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_psel && i_penable && !o_pready |=>
-      i_psel && i_penable && $stable(i_paddr) && $stable(i_pwrite) && $stable(i_pwdata))
+  logic                                   waiting;
+  logic                                   access;
+  logic [RLC_APB_ADDR_W+RLC_APB_DATA_W:0] request;
+
+  assign waiting = i_psel && i_penable && !o_pready;
+  assign access  = i_psel && i_penable;
+  assign request = {i_paddr, i_pwrite, i_pwdata};
+
+  a_master_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) waiting |=> access && $stable(request))
   else $error("fw_rlc_regs: APB master dropped or changed a transfer");
 
-  a_table_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_table.req && !i_table_ack |=> o_table.req && $stable(o_table))
+  // Table request of the cycle before
+  rlc_apb_table_req_t table_last_r;
+
+  always_ff @(posedge i_clk) begin
+    table_last_r <= o_table;
+  end
+
+  a_table_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_table.req && !i_table_ack |=> o_table.req && (o_table == table_last_r))
   else $error("fw_rlc_regs: table request changed before its acknowledge");
 
-  a_ack_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_table_ack |-> o_table.req)
+  a_ack_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_table_ack |-> o_table.req)
   else $error("fw_rlc_regs: table acknowledge without a request");
 
-  a_clear_pulse : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_clear |-> !i_clear_busy ##1 !o_clear)
+  a_clear_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clear |-> !i_clear_busy ##1 !o_clear)
   else $error("fw_rlc_regs: CLEAR while a clear runs or longer than a cycle");
 
-  a_irq_level : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    irq_r == |(irq_status_r & irq_en_r))
+  a_irq_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_r == |(irq_status_r & irq_en_r))
   else $error("fw_rlc_regs: o_irq does not follow IRQ_STATUS and IRQ_EN");
 
-  a_shadow_on_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && !$stable(o_shadow) |-> $past(reg_write))
+  // Reset, shadow copy and register write of the cycle before
+  logic        reset_last_r;
+  rlc_shadow_t shadow_last_r;
+  logic        write_last_r;
+
+  always_ff @(posedge i_clk) begin
+    reset_last_r  <= i_rst_n;
+    shadow_last_r <= o_shadow;
+    write_last_r  <= reg_write;
+  end
+
+  a_shadow_on_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reset_last_r && (o_shadow != shadow_last_r) |-> write_last_r)
   else $error("fw_rlc_regs: shadow copy changed outside a register write");
 
-  a_residual_on_retire : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_residual_on_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_learn_events.resid_valid |-> i_learn_events.retired)
   else $error("fw_rlc_regs: residual outside a retire cycle");
-  // verilog_format: on
 `endif
 
 endmodule

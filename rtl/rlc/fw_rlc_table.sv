@@ -7,40 +7,38 @@ module fw_rlc_table
 #(
   parameter int NUM_PROFILES = 16
 ) (
-  input  logic                        i_clk,
-  input  logic                        i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Playback reads
   input  logic                        i_rd_valid,
   input  logic [RLC_TABLE_ADDR_W-1:0] i_rd_addr,
-  output logic [RLC_NODE_W-1:0]       o_rd_data,
+  output logic [      RLC_NODE_W-1:0] o_rd_data,
 
   // Learning writes
-  input  rlc_learn_write_t            i_wr,
+  input rlc_learn_write_t i_wr,
 
   // APB access
-  input  rlc_apb_table_req_t          i_apb,
-  output logic                        o_apb_ack,
-  output logic [RLC_NODE_W-1:0]       o_apb_rdata,
+  input  rlc_apb_table_req_t                  i_apb,
+  output logic                                o_apb_ack,
+  output logic               [RLC_NODE_W-1:0] o_apb_rdata,
 
   // Clear
-  input  logic                        i_clear,
-  output logic                        o_clear_busy
+  input  logic i_clear,
+  output logic o_clear_busy
 );
 
   // ==========================================================================
   // Constants
   // ==========================================================================
 
-  // verilog_format: off
-  localparam int                    DEPTH      = NUM_PROFILES * RLC_NODES;
-  localparam int                    RAM_ADDR_W = $clog2(DEPTH);
-  localparam int                    BUF_DEPTH  = RLC_WRITE_BUF_DEPTH;
-  localparam int                    AGE_W      = $clog2(RLC_APB_MAX_WAIT) + 1;
-  localparam int                    ACK_BOUND  = RLC_APB_MAX_WAIT - RLC_REG_WAIT;
-  localparam int                    APB_URGENT = RLC_APB_MAX_WAIT / 2;
-  localparam logic [RAM_ADDR_W-1:0] LAST_WORD  = RAM_ADDR_W'(DEPTH - 1);
-  // verilog_format: on
+  localparam int DEPTH = NUM_PROFILES * RLC_NODES;
+  localparam int RAM_ADDR_W = $clog2(DEPTH);
+  localparam int BUF_DEPTH = RLC_WRITE_BUF_DEPTH;
+  localparam int AGE_W = $clog2(RLC_APB_MAX_WAIT) + 1;
+  localparam int ACK_BOUND = RLC_APB_MAX_WAIT - RLC_REG_WAIT;
+  localparam int APB_URGENT = RLC_APB_MAX_WAIT / 2;
+  localparam logic [RAM_ADDR_W-1:0] LAST_WORD = RAM_ADDR_W'(DEPTH - 1);
 
   // ==========================================================================
   // Helpers
@@ -89,10 +87,10 @@ module fw_rlc_table
   // two cycles later, within ACK_BOUND.
   logic                        buf_valid_r [BUF_DEPTH];
   logic [RLC_TABLE_ADDR_W-1:0] buf_addr_r  [BUF_DEPTH];
-  logic [RLC_NODE_W-1:0]       buf_data_r  [BUF_DEPTH];
+  logic [      RLC_NODE_W-1:0] buf_data_r  [BUF_DEPTH];
 
   logic                        apb_taken_r;
-  logic [AGE_W-1:0]            apb_age_r;
+  logic [           AGE_W-1:0] apb_age_r;
 
   logic                        slot_free;
   logic                        apb_wait;
@@ -118,9 +116,9 @@ module fw_rlc_table
   // write takes over the data of buffered writes to its word, because those
   // are older and would otherwise overwrite it when they drain. A clear
   // empties the buffer, since it zeroes every word after them.
-  logic                        buf_valid_nxt [BUF_DEPTH];
-  logic [RLC_TABLE_ADDR_W-1:0] buf_addr_nxt  [BUF_DEPTH];
-  logic [RLC_NODE_W-1:0]       buf_data_nxt  [BUF_DEPTH];
+  logic                        buf_valid_nxt[BUF_DEPTH];
+  logic [RLC_TABLE_ADDR_W-1:0] buf_addr_nxt [BUF_DEPTH];
+  logic [      RLC_NODE_W-1:0] buf_data_nxt [BUF_DEPTH];
   logic                        placed;
 
   always_comb begin
@@ -314,47 +312,64 @@ module fw_rlc_table
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // verilog_format: off
-  a_buffer_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_buffer_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wr.valid && !i_clear |-> !buf_valid_r[BUF_DEPTH-1] || drain)
   else $error("fw_rlc_table: learning write with the buffer full");
 
-  a_apb_ack_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_apb_ack_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_apb.req && (apb_age_r == AGE_W'(ACK_BOUND)) |-> o_apb_ack)
   else $error("fw_rlc_table: APB access not acknowledged in time");
 
-  a_apb_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_apb.req && !o_apb_ack |=> i_apb.req && $stable(i_apb))
+  logic                  pending;
+  logic [           3:0] ram_users;
+  logic [RAM_ADDR_W-1:0] read_addr_r;
+  logic                  read_in_build;
+  logic                  write_in_build;
+
+  assign pending        = i_apb.req && !o_apb_ack;
+  assign ram_users      = {i_rd_valid, clear_go, drain, apb_slot};
+  assign read_in_build  = in_build(i_rd_addr[RLC_TABLE_ADDR_W-1:RLC_NODE_IDX_W]);
+  assign write_in_build = in_build(i_wr.addr[RLC_TABLE_ADDR_W-1:RLC_NODE_IDX_W]);
+
+  // Playback read address of the cycle before
+  always_ff @(posedge i_clk) begin
+    read_addr_r <= i_rd_addr[RAM_ADDR_W-1:0];
+  end
+
+  a_apb_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending |=> i_apb.req && $stable(i_apb))
   else $error("fw_rlc_table: APB request dropped before its acknowledge");
 
-  a_one_ram_user : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({i_rd_valid, clear_go, drain, apb_slot}))
+  a_one_ram_user :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ram_users))
   else $error("fw_rlc_table: two RAM users in one slot");
 
-  a_read_not_delayed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_valid |=> ram_ce_r && !ram_we_r && (ram_addr_r == $past(i_rd_addr[RAM_ADDR_W-1:0])))
+  a_read_not_delayed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_valid |=> ram_ce_r && !ram_we_r && (ram_addr_r == read_addr_r))
   else $error("fw_rlc_table: playback read delayed");
 
-  a_no_read_in_clear : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_valid |-> !clear_busy_r)
+  a_no_read_in_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> !clear_busy_r)
   else $error("fw_rlc_table: playback read while the clear runs");
 
-  a_no_write_in_clear : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr.valid |-> !clear_busy_r && !i_clear)
+  a_no_write_in_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr.valid |-> !clear_busy_r && !i_clear)
   else $error("fw_rlc_table: learning write while the clear runs");
 
-  a_no_apb_in_clear : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_apb.req |-> !clear_busy_r && !i_clear)
+  a_no_apb_in_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb.req |-> !clear_busy_r && !i_clear)
   else $error("fw_rlc_table: APB access while the clear runs");
 
-  a_read_in_build : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_valid |-> in_build(i_rd_addr[RLC_TABLE_ADDR_W-1:RLC_NODE_IDX_W]))
+  a_read_in_build :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> read_in_build)
   else $error("fw_rlc_table: playback read of a profile the build lacks");
 
-  a_write_in_build : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr.valid |-> in_build(i_wr.addr[RLC_TABLE_ADDR_W-1:RLC_NODE_IDX_W]))
+  a_write_in_build :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr.valid |-> write_in_build)
   else $error("fw_rlc_table: learning write to a profile the build lacks");
-  // verilog_format: on
 `endif
 
 endmodule
