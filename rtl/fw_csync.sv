@@ -6,34 +6,34 @@ module fw_csync
   import fw_pkg::*;
   import fw_csync_pkg::*;
 #(
-    parameter int MAX_DEV = 8
+  parameter int MAX_DEV = 8
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
-    input  logic                              i_cen_round,
-    input  csync_cfg_t                        i_cfg,
-    input  logic                              i_start_req,
-    input  logic                              i_frame_busy,
-    input  logic                              i_flush,
-    input  logic                              i_frame_end,
-    input  logic                              i_cmd_round,
-    output logic                              o_fs_notice,
-    output logic          [         FT_W-1:0] o_fs_lead,
-    output logic                              o_fs_pending,
-    output logic                              o_fs_strobe,
-    output logic          [       CODE_W-1:0] o_fs_code,
-    output logic                              o_dn_level,
-    output logic          [       CODE_W-1:0] o_dn_code,
-    input  logic          [      THERM_W-1:0] i_dn_therm,
-    input  logic          [      THERM_W-1:0] i_up_therm,
-    output logic                              o_up_echo_en,
-    output logic                              o_overrun,
-    output logic                              o_done,
-    output logic                              o_error,
-    output logic          [ERROR_COUNT_W-1:0] o_error_count,
-    output logic                              o_round_active,
-    output logic                              o_link_activity,
-    output csync_status_t                     o_status
+  input  logic                              i_clk,
+  input  logic                              i_rst_n,
+  input  logic                              i_cen_round,
+  input  csync_cfg_t                        i_cfg,
+  input  logic                              i_start_req,
+  input  logic                              i_frame_busy,
+  input  logic                              i_flush,
+  input  logic                              i_frame_end,
+  input  logic                              i_cmd_round,
+  output logic                              o_fs_notice,
+  output logic          [         FT_W-1:0] o_fs_lead,
+  output logic                              o_fs_pending,
+  output logic                              o_fs_strobe,
+  output logic          [       CODE_W-1:0] o_fs_code,
+  output logic                              o_dn_level,
+  output logic          [       CODE_W-1:0] o_dn_code,
+  input  logic          [      THERM_W-1:0] i_dn_therm,
+  input  logic          [      THERM_W-1:0] i_up_therm,
+  output logic                              o_up_echo_en,
+  output logic                              o_overrun,
+  output logic                              o_done,
+  output logic                              o_error,
+  output logic          [ERROR_COUNT_W-1:0] o_error_count,
+  output logic                              o_round_active,
+  output logic                              o_link_activity,
+  output csync_status_t                     o_status
 );
 
   logic is_slave;
@@ -60,9 +60,9 @@ module fw_csync
   // The gate is held open in reset so that the round logic resets with the
   // rest of the unit.
   fw_clkgate u_round_gate (
-      .i_clk (i_clk),
-      .i_en  (i_cen_round || !i_rst_n),
-      .o_gclk(round_clk)
+    .i_clk (i_clk),
+    .i_en  (i_cen_round || !i_rst_n),
+    .o_gclk(round_clk)
   );
 
   // ==========================================================================
@@ -107,13 +107,13 @@ module fw_csync
   symbol_t up_symbol;
 
   fw_csync_rx u_up_rx (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_therm (i_up_therm),
-      .i_now   (now_r),
-      .o_rise  (up_rise),
-      .o_stuck (up_raw_stuck),
-      .o_symbol(up_raw)
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_therm (i_up_therm),
+    .i_now   (now_r),
+    .o_rise  (up_rise),
+    .o_stuck (up_raw_stuck),
+    .o_symbol(up_raw)
   );
 
   always_comb begin
@@ -121,7 +121,7 @@ module fw_csync
     up_symbol.valid = up_raw.valid && is_slave;
   end
 
-  assign up_stuck = up_raw_stuck && is_slave;
+  assign up_stuck        = up_raw_stuck && is_slave;
 
   assign o_link_activity = up_rise && is_slave;
 
@@ -135,27 +135,27 @@ module fw_csync
   launch_t fs_forward;
 
   fw_csync_fs u_fs (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_now       (now_r),
-      .i_cfg       (i_cfg),
-      .i_start_req (i_start_req),
-      .i_frame_busy(i_frame_busy),
-      .i_flush     (i_flush),
-      .i_symbol    (up_symbol),
-      .i_phi       (phi_used),
-      .i_qcyc      (qcyc_r),
-      .i_qcode     (qcode_r),
-      .o_accept    (accept),
-      .o_guard     (guard),
-      .o_fs_notice (o_fs_notice),
-      .o_fs_lead   (o_fs_lead),
-      .o_fs_pending(o_fs_pending),
-      .o_fs_strobe (o_fs_strobe),
-      .o_fs_code   (o_fs_code),
-      .o_overrun   (o_overrun),
-      .o_error     (fs_error),
-      .o_forward   (fs_forward)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_now       (now_r),
+    .i_cfg       (i_cfg),
+    .i_start_req (i_start_req),
+    .i_frame_busy(i_frame_busy),
+    .i_flush     (i_flush),
+    .i_symbol    (up_symbol),
+    .i_phi       (phi_used),
+    .i_qcyc      (qcyc_r),
+    .i_qcode     (qcode_r),
+    .o_accept    (accept),
+    .o_guard     (guard),
+    .o_fs_notice (o_fs_notice),
+    .o_fs_lead   (o_fs_lead),
+    .o_fs_pending(o_fs_pending),
+    .o_fs_strobe (o_fs_strobe),
+    .o_fs_code   (o_fs_code),
+    .o_overrun   (o_overrun),
+    .o_error     (fs_error),
+    .o_forward   (fs_forward)
   );
 
   // ==========================================================================
@@ -172,27 +172,27 @@ module fw_csync
   logic                  round_end_error;
 
   fw_csync_ctrl u_ctrl (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_now          (now_r),
-      .i_cfg          (i_cfg),
-      .i_cmd_round    (i_cmd_round),
-      .i_frame_end    (i_frame_end),
-      .i_guard        (guard),
-      .i_accept       (accept),
-      .i_symbol       (up_symbol),
-      .i_stuck        (up_stuck),
-      .i_phi          (phi_used),
-      .i_qcyc         (qcyc_r),
-      .i_qcode        (qcode_r),
-      .i_active       (round_busy),
-      .i_end          (round_end),
-      .o_start_pending(start_pending),
-      .o_start_grid   (start_grid),
-      .o_start_base   (start_base),
-      .o_echo_en      (o_up_echo_en),
-      .o_error        (ctrl_error),
-      .o_forward      (round_forward)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_now          (now_r),
+    .i_cfg          (i_cfg),
+    .i_cmd_round    (i_cmd_round),
+    .i_frame_end    (i_frame_end),
+    .i_guard        (guard),
+    .i_accept       (accept),
+    .i_symbol       (up_symbol),
+    .i_stuck        (up_stuck),
+    .i_phi          (phi_used),
+    .i_qcyc         (qcyc_r),
+    .i_qcode        (qcode_r),
+    .i_active       (round_busy),
+    .i_end          (round_end),
+    .o_start_pending(start_pending),
+    .o_start_grid   (start_grid),
+    .o_start_base   (start_base),
+    .o_echo_en      (o_up_echo_en),
+    .o_error        (ctrl_error),
+    .o_forward      (round_forward)
   );
 
   // ==========================================================================
@@ -215,61 +215,61 @@ module fw_csync
   logic                       commit_dn;
 
   fw_csync_rx u_echo_rx (
-      .i_clk   (round_clk),
-      .i_rst_n (i_rst_n),
-      .i_therm (i_dn_therm),
-      .i_now   (now_r),
-      .o_rise  (unused_echo_rise),
-      .o_stuck (echo_raw_stuck),
-      .o_symbol(echo_symbol)
+    .i_clk   (round_clk),
+    .i_rst_n (i_rst_n),
+    .i_therm (i_dn_therm),
+    .i_now   (now_r),
+    .o_rise  (unused_echo_rise),
+    .o_stuck (echo_raw_stuck),
+    .o_symbol(echo_symbol)
   );
 
   fw_csync_round u_round (
-      .i_clk          (round_clk),
-      .i_rst_n        (i_rst_n),
-      .i_now          (now_r),
-      .i_cfg          (i_cfg),
-      .i_start_pending(start_pending),
-      .i_start_grid   (start_grid),
-      .i_start_base   (start_base),
-      .i_abort        (accept),
-      .i_offset       (offset_r),
-      .i_qcyc         (qcyc_r),
-      .i_qcode        (qcode_r),
-      .i_up           (up_symbol),
-      .i_up_stuck     (up_stuck),
-      .i_echo         (echo_symbol),
-      .i_echo_stuck   (echo_raw_stuck),
-      .o_active       (round_busy),
-      .o_end          (round_end),
-      .o_end_error    (round_end_error),
-      .o_err_up       (err_up),
-      .o_err_dn       (err_dn),
-      .o_echo_stuck   (echo_stuck),
-      .o_launch       (round_launch),
-      .o_clear        (sums_clear),
-      .o_up_valid     (up_valid),
-      .o_up_sample    (up_sample),
-      .o_dn_valid     (dn_valid),
-      .o_dn_sample    (dn_sample),
-      .o_commit_up    (commit_up),
-      .o_commit_dn    (commit_dn)
+    .i_clk          (round_clk),
+    .i_rst_n        (i_rst_n),
+    .i_now          (now_r),
+    .i_cfg          (i_cfg),
+    .i_start_pending(start_pending),
+    .i_start_grid   (start_grid),
+    .i_start_base   (start_base),
+    .i_abort        (accept),
+    .i_offset       (offset_r),
+    .i_qcyc         (qcyc_r),
+    .i_qcode        (qcode_r),
+    .i_up           (up_symbol),
+    .i_up_stuck     (up_stuck),
+    .i_echo         (echo_symbol),
+    .i_echo_stuck   (echo_raw_stuck),
+    .o_active       (round_busy),
+    .o_end          (round_end),
+    .o_end_error    (round_end_error),
+    .o_err_up       (err_up),
+    .o_err_dn       (err_dn),
+    .o_echo_stuck   (echo_stuck),
+    .o_launch       (round_launch),
+    .o_clear        (sums_clear),
+    .o_up_valid     (up_valid),
+    .o_up_sample    (up_sample),
+    .o_dn_valid     (dn_valid),
+    .o_dn_sample    (dn_sample),
+    .o_commit_up    (commit_up),
+    .o_commit_dn    (commit_dn)
   );
 
   fw_csync_est u_est (
-      .i_clk        (round_clk),
-      .i_rst_n      (i_rst_n),
-      .i_clear      (sums_clear),
-      .i_up_valid   (up_valid),
-      .i_up_sample  (up_sample),
-      .i_dn_valid   (dn_valid),
-      .i_dn_sample  (dn_sample),
-      .i_commit_up  (commit_up),
-      .i_commit_dn  (commit_dn),
-      .o_phi        (phi),
-      .o_delay      (delay),
-      .o_phi_valid  (phi_valid),
-      .o_delay_valid(delay_valid)
+    .i_clk        (round_clk),
+    .i_rst_n      (i_rst_n),
+    .i_clear      (sums_clear),
+    .i_up_valid   (up_valid),
+    .i_up_sample  (up_sample),
+    .i_dn_valid   (dn_valid),
+    .i_dn_sample  (dn_sample),
+    .i_commit_up  (commit_up),
+    .i_commit_dn  (commit_dn),
+    .o_phi        (phi),
+    .o_delay      (delay),
+    .o_phi_valid  (phi_valid),
+    .o_delay_valid(delay_valid)
   );
 
   // ==========================================================================
@@ -284,15 +284,15 @@ module fw_csync
   end
 
   fw_csync_launch u_launch (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_now         (now_r),
-      .i_forward     (forward),
-      .i_round       (round_launch),
-      .i_round_cancel(accept),
-      .o_dn_level    (o_dn_level),
-      .o_dn_code     (o_dn_code),
-      .o_round_fire  (round_fire)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_now         (now_r),
+    .i_forward     (forward),
+    .i_round       (round_launch),
+    .i_round_cancel(accept),
+    .o_dn_level    (o_dn_level),
+    .o_dn_code     (o_dn_code),
+    .o_round_fire  (round_fire)
   );
 
   // ==========================================================================
@@ -319,9 +319,6 @@ module fw_csync
   assign o_error        = fs_error || ctrl_error || echo_error_r || round_end_error;
   assign o_round_active = start_pending || round_busy || round_end;
 
-  assign o_error_count = ERROR_COUNT_W'(fs_error) + ERROR_COUNT_W'(ctrl_error)
-      + ERROR_COUNT_W'(echo_error_r) + ERROR_COUNT_W'(round_end_error);
-
   always_comb begin
     o_status             = '0;
     o_status.phi_valid   = is_master || (is_slave && phi_valid);
@@ -332,6 +329,9 @@ module fw_csync
     o_status.phi         = phi_used;
     o_status.delay       = delay;
   end
+
+  assign o_error_count = ERROR_COUNT_W'(fs_error) + ERROR_COUNT_W'(ctrl_error)
+      + ERROR_COUNT_W'(echo_error_r) + ERROR_COUNT_W'(round_end_error);
 
   // ==========================================================================
   // Assertions

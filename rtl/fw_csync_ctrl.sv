@@ -6,27 +6,27 @@ module fw_csync_ctrl
   import fw_pkg::*;
   import fw_csync_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic        [CYCLE_W-1:0] i_now,
-    input  csync_cfg_t                i_cfg,
-    input  logic                      i_cmd_round,
-    input  logic                      i_frame_end,
-    input  logic                      i_guard,
-    input  logic                      i_accept,
-    input  symbol_t                   i_symbol,
-    input  logic                      i_stuck,
-    input  logic        [  PHI_W-1:0] i_phi,
-    input  logic signed [ QCYC_W-1:0] i_qcyc,
-    input  logic        [ CODE_W-1:0] i_qcode,
-    input  logic                      i_active,
-    input  logic                      i_end,
-    output logic                      o_start_pending,
-    output logic        [CYCLE_W-1:0] o_start_grid,
-    output logic        [CYCLE_W-1:0] o_start_base,
-    output logic                      o_echo_en,
-    output logic                      o_error,
-    output launch_t                   o_forward
+  input  logic                      i_clk,
+  input  logic                      i_rst_n,
+  input  logic        [CYCLE_W-1:0] i_now,
+  input  csync_cfg_t                i_cfg,
+  input  logic                      i_cmd_round,
+  input  logic                      i_frame_end,
+  input  logic                      i_guard,
+  input  logic                      i_accept,
+  input  symbol_t                   i_symbol,
+  input  logic                      i_stuck,
+  input  logic        [  PHI_W-1:0] i_phi,
+  input  logic signed [ QCYC_W-1:0] i_qcyc,
+  input  logic        [ CODE_W-1:0] i_qcode,
+  input  logic                      i_active,
+  input  logic                      i_end,
+  output logic                      o_start_pending,
+  output logic        [CYCLE_W-1:0] o_start_grid,
+  output logic        [CYCLE_W-1:0] o_start_base,
+  output logic                      o_echo_en,
+  output logic                      o_error,
+  output launch_t                   o_forward
 );
 
   localparam int ROUND_FORWARD = HOP_CYCLES - LAUNCH_LEAD;

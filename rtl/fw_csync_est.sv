@@ -6,19 +6,19 @@ module fw_csync_est
   import fw_pkg::*;
   import fw_csync_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_clear,
-    input  logic                       i_up_valid,
-    input  logic signed [SAMPLE_W-1:0] i_up_sample,
-    input  logic                       i_dn_valid,
-    input  logic signed [SAMPLE_W-1:0] i_dn_sample,
-    input  logic                       i_commit_up,
-    input  logic                       i_commit_dn,
-    output logic        [   PHI_W-1:0] o_phi,
-    output logic        [ DELAY_W-1:0] o_delay,
-    output logic                       o_phi_valid,
-    output logic                       o_delay_valid
+  input  logic                       i_clk,
+  input  logic                       i_rst_n,
+  input  logic                       i_clear,
+  input  logic                       i_up_valid,
+  input  logic signed [SAMPLE_W-1:0] i_up_sample,
+  input  logic                       i_dn_valid,
+  input  logic signed [SAMPLE_W-1:0] i_dn_sample,
+  input  logic                       i_commit_up,
+  input  logic                       i_commit_dn,
+  output logic        [   PHI_W-1:0] o_phi,
+  output logic        [ DELAY_W-1:0] o_delay,
+  output logic                       o_phi_valid,
+  output logic                       o_delay_valid
 );
 
   localparam int MEAN_W = SUM_W - MEAN_SHIFT;

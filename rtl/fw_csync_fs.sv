@@ -6,27 +6,27 @@ module fw_csync_fs
   import fw_pkg::*;
   import fw_csync_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic        [CYCLE_W-1:0] i_now,
-    input  csync_cfg_t                i_cfg,
-    input  logic                      i_start_req,
-    input  logic                      i_frame_busy,
-    input  logic                      i_flush,
-    input  symbol_t                   i_symbol,
-    input  logic        [  PHI_W-1:0] i_phi,
-    input  logic signed [ QCYC_W-1:0] i_qcyc,
-    input  logic        [ CODE_W-1:0] i_qcode,
-    output logic                      o_accept,
-    output logic                      o_guard,
-    output logic                      o_fs_notice,
-    output logic        [   FT_W-1:0] o_fs_lead,
-    output logic                      o_fs_pending,
-    output logic                      o_fs_strobe,
-    output logic        [ CODE_W-1:0] o_fs_code,
-    output logic                      o_overrun,
-    output logic                      o_error,
-    output launch_t                   o_forward
+  input  logic                      i_clk,
+  input  logic                      i_rst_n,
+  input  logic        [CYCLE_W-1:0] i_now,
+  input  csync_cfg_t                i_cfg,
+  input  logic                      i_start_req,
+  input  logic                      i_frame_busy,
+  input  logic                      i_flush,
+  input  symbol_t                   i_symbol,
+  input  logic        [  PHI_W-1:0] i_phi,
+  input  logic signed [ QCYC_W-1:0] i_qcyc,
+  input  logic        [ CODE_W-1:0] i_qcode,
+  output logic                      o_accept,
+  output logic                      o_guard,
+  output logic                      o_fs_notice,
+  output logic        [   FT_W-1:0] o_fs_lead,
+  output logic                      o_fs_pending,
+  output logic                      o_fs_strobe,
+  output logic        [ CODE_W-1:0] o_fs_code,
+  output logic                      o_overrun,
+  output logic                      o_error,
+  output launch_t                   o_forward
 );
 
   localparam int MASTER_FORWARD = FS_GUARD + HOP_CYCLES - LAUNCH_LEAD;

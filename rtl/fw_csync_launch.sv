@@ -6,15 +6,15 @@ module fw_csync_launch
   import fw_pkg::*;
   import fw_csync_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic    [CYCLE_W-1:0] i_now,
-    input  launch_t               i_forward,
-    input  launch_t               i_round,
-    input  logic                  i_round_cancel,
-    output logic                  o_dn_level,
-    output logic    [ CODE_W-1:0] o_dn_code,
-    output logic                  o_round_fire
+  input  logic                  i_clk,
+  input  logic                  i_rst_n,
+  input  logic    [CYCLE_W-1:0] i_now,
+  input  launch_t               i_forward,
+  input  launch_t               i_round,
+  input  logic                  i_round_cancel,
+  output logic                  o_dn_level,
+  output logic    [ CODE_W-1:0] o_dn_code,
+  output logic                  o_round_fire
 );
 
   // ==========================================================================

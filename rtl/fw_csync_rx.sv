@@ -6,13 +6,13 @@ module fw_csync_rx
   import fw_pkg::*;
   import fw_csync_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic    [THERM_W-1:0] i_therm,
-    input  logic    [CYCLE_W-1:0] i_now,
-    output logic                  o_rise,
-    output logic                  o_stuck,
-    output symbol_t               o_symbol
+  input  logic                  i_clk,
+  input  logic                  i_rst_n,
+  input  logic    [THERM_W-1:0] i_therm,
+  input  logic    [CYCLE_W-1:0] i_now,
+  output logic                  o_rise,
+  output logic                  o_stuck,
+  output symbol_t               o_symbol
 );
 
   localparam int ONES_W = $clog2(THERM_W + 1);

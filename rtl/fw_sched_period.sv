@@ -19,16 +19,16 @@ module fw_sched_period
   // Declarations
   // ==========================================================================
 
-  localparam int LEAD_TICKS_W  = CYC16_W + 1;
+  localparam int LEAD_TICKS_W = CYC16_W + 1;
   localparam int SHOWN_TICKS_W = PERIOD_W - TICK_PHASE_W;
 
   logic [LEAD_TICKS_W-1:0] lead_ticks_r;
-  logic [PERIOD_W-1:0]     load_ticks_r;
+  logic [    PERIOD_W-1:0] load_ticks_r;
   logic [TICK_PHASE_W-1:0] load_phase_r;
-  logic [PERIOD_W-1:0]     reload_ticks_r;
+  logic [    PERIOD_W-1:0] reload_ticks_r;
 
   logic                    armed_r;
-  logic [PERIOD_W-1:0]     ticks_r;
+  logic [    PERIOD_W-1:0] ticks_r;
   logic [TICK_PHASE_W-1:0] phase_r;
   logic                    req_r;
   logic                    at_zero;
@@ -84,7 +84,7 @@ module fw_sched_period
     end
   end
 
-  assign o_req       = req_r;
+  assign o_req = req_r;
   assign o_remaining = (!armed_r || (ticks_r[PERIOD_W-1:SHOWN_TICKS_W] != '0))
                      ? '1 : {ticks_r[SHOWN_TICKS_W-1:0], phase_r};
 
@@ -93,12 +93,12 @@ module fw_sched_period
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_req_at_zero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_req |-> armed_r && at_zero)
+  a_req_at_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req |-> armed_r && at_zero)
   else $error("fw_sched_period: request away from the zero count");
 
-  a_req_pulse : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_req |=> !o_req)
+  a_req_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req |=> !o_req)
   else $error("fw_sched_period: request longer than one cycle");
 `endif
 

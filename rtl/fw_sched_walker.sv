@@ -8,37 +8,37 @@ module fw_sched_walker
   parameter int NUM_TX       = 4,
   parameter int NUM_PROFILES = 16
 ) (
-  input  logic                        i_clk,
-  input  logic                        i_rst_n,
-  input  logic                        i_start,
-  input  logic                        i_flush,
-  input  logic                        i_hold,
-  input  subframe_t [MAX_SUBFRAMES-1:0] i_subframes,
-  input  logic [SUBFRAME_W-1:0]       i_last_subframe,
-  input  txrx_cfg_t                   i_txrx,
-  input  profile_t [MAX_PROFILES-1:0] i_profiles,
-  output logic                        o_tbl_req,
-  output logic [TABLE_IDX_W-1:0]      o_tbl_addr,
-  input  logic                        i_tbl_grant,
-  input  logic [APB_DATA_W-1:0]       i_tbl_rdata,
-  output chirp_desc_t                 o_desc,
-  output logic [FT_W-1:0]             o_frame_end_time,
-  output logic                        o_valid,
-  input  logic                        i_ready
+  input  logic                            i_clk,
+  input  logic                            i_rst_n,
+  input  logic                            i_start,
+  input  logic                            i_flush,
+  input  logic                            i_hold,
+  input  subframe_t   [MAX_SUBFRAMES-1:0] i_subframes,
+  input  logic        [   SUBFRAME_W-1:0] i_last_subframe,
+  input  txrx_cfg_t                       i_txrx,
+  input  profile_t    [ MAX_PROFILES-1:0] i_profiles,
+  output logic                            o_tbl_req,
+  output logic        [  TABLE_IDX_W-1:0] o_tbl_addr,
+  input  logic                            i_tbl_grant,
+  input  logic        [   APB_DATA_W-1:0] i_tbl_rdata,
+  output chirp_desc_t                     o_desc,
+  output logic        [         FT_W-1:0] o_frame_end_time,
+  output logic                            o_valid,
+  input  logic                            i_ready
 );
 
   // ==========================================================================
   // Constants and types
   // ==========================================================================
 
-  localparam logic [MAX_TX-1:0]        TX_LIMIT      = MAX_TX'((1 << NUM_TX) - 1);
-  localparam logic [PROFILE_IDX_W-1:0] PROFILE_MASK  = PROFILE_IDX_W'(NUM_PROFILES - 1);
-  localparam int                       RESOLVE_LIMIT = 32;
-  localparam int                       PRODUCT_W     = CYC16_W + ADC_DIV_W;
-  localparam int                       HALF_W        = CYC16_W / 2;
-  localparam int                       PART_W        = HALF_W + ADC_DIV_W;
-  localparam int                       HALF_FT_W     = FT_W / 2;
-  localparam int                       STAGE_W       = 4;
+  localparam logic [MAX_TX-1:0] TX_LIMIT = MAX_TX'((1 << NUM_TX) - 1);
+  localparam logic [PROFILE_IDX_W-1:0] PROFILE_MASK = PROFILE_IDX_W'(NUM_PROFILES - 1);
+  localparam int RESOLVE_LIMIT = 32;
+  localparam int PRODUCT_W = CYC16_W + ADC_DIV_W;
+  localparam int HALF_W = CYC16_W / 2;
+  localparam int PART_W = HALF_W + ADC_DIV_W;
+  localparam int HALF_FT_W = FT_W / 2;
+  localparam int STAGE_W = 4;
 
   typedef enum logic [STAGE_W-1:0] {
     STAGE_IDLE,
@@ -58,62 +58,64 @@ module fw_sched_walker
   // Declarations
   // ==========================================================================
 
-  stage_e                   stage_r;
-  stage_e                   stage_nxt;
+  stage_e                           stage_r;
+  stage_e                           stage_nxt;
 
-  logic                     walking_r;
-  logic                     first_r;
-  logic [SUBFRAME_W-1:0]    subframe_r;
-  logic [TABLE_IDX_W-1:0]   entry_r;
-  logic [SF_COUNT_W-1:0]    entries_left_r;
-  logic [SF_COUNT_W-1:0]    loops_left_r;
-  logic [SF_COUNT_W-1:0]    bursts_left_r;
-  logic [PHASE_W-1:0]       m_r;
-  logic [CHIRP_IDX_W-1:0]   idx_r;
-  logic [FT_W-1:0]          start_time_r;
-  logic [HALF_FT_W:0]       start_low_r;
+  logic                             walking_r;
+  logic                             first_r;
+  logic         [   SUBFRAME_W-1:0] subframe_r;
+  logic         [  TABLE_IDX_W-1:0] entry_r;
+  logic         [   SF_COUNT_W-1:0] entries_left_r;
+  logic         [   SF_COUNT_W-1:0] loops_left_r;
+  logic         [   SF_COUNT_W-1:0] bursts_left_r;
+  logic         [      PHASE_W-1:0] m_r;
+  logic         [  CHIRP_IDX_W-1:0] idx_r;
+  logic         [         FT_W-1:0] start_time_r;
+  logic         [      HALF_FT_W:0] start_low_r;
 
   // Only the table index bits of START are used, and the reserved bits of a
   // table entry have no effect.
   /* verilator lint_off UNUSEDSIGNAL */
-  subframe_t                subframe_now;
-  subframe_t                subframe_next;
-  table_entry_t             entry_word_r;
+  subframe_t                        subframe_now;
+  subframe_t                        subframe_next;
+  table_entry_t                     entry_word_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                     last_of_loop;
-  logic                     last_of_burst;
-  logic                     last_of_subframe;
-  logic                     last_of_frame;
-  logic                     issue;
-  logic                     handoff;
+  logic                             last_of_loop;
+  logic                             last_of_burst;
+  logic                             last_of_subframe;
+  logic                             last_of_frame;
+  logic                             issue;
+  logic                             handoff;
+  logic         [         FT_W-1:0] burst_gap;
 
-  chirp_desc_t              work_r;
-  logic [PHASE_W-1:0]       work_m_r;
-  logic [FT_W-1:0]          work_gap_r;
-  logic [FT_W-1:0]          work_fe_r;
-  profile_t                 profile_r;
-  logic [PART_W-1:0]        adc_part_lo_r;
-  logic [PART_W-1:0]        adc_part_hi_r;
-  logic [PRODUCT_W-1:0]     adc_len_r;
-  logic [HALF_FT_W:0]       adc_off_low_r;
-  logic [LEAD_W-1:0]        max_lag_r;
-  logic [PROFILE_IDX_W-1:0] profile_sel;
+  chirp_desc_t                      work_r;
+  logic         [      PHASE_W-1:0] work_m_r;
+  logic         [         FT_W-1:0] work_gap_r;
+  logic         [         FT_W-1:0] work_fe_r;
+  profile_t                         profile_r;
+  logic         [       PART_W-1:0] adc_part_lo_r;
+  logic         [       PART_W-1:0] adc_part_hi_r;
+  logic         [    PRODUCT_W-1:0] adc_len_r;
+  logic         [      HALF_FT_W:0] adc_off_low_r;
+  logic         [       LEAD_W-1:0] max_lag_r;
+  logic         [PROFILE_IDX_W-1:0] profile_sel;
 
-  chirp_desc_t              out_r;
-  logic [FT_W-1:0]          out_fe_r;
-  logic                     out_valid_r;
+  chirp_desc_t                      out_r;
+  logic         [         FT_W-1:0] out_fe_r;
+  logic                             out_valid_r;
 
   // ==========================================================================
   // Sequence position
   // ==========================================================================
 
   assign subframe_now     = i_subframes[subframe_r];
-  assign subframe_next    = i_subframes[subframe_r + 1'b1];
+  assign subframe_next    = i_subframes[subframe_r+1'b1];
 
   assign last_of_loop     = (entries_left_r == SF_COUNT_W'(1));
   assign last_of_burst    = last_of_loop && (loops_left_r == SF_COUNT_W'(1));
   assign last_of_subframe = last_of_burst && (bursts_left_r == SF_COUNT_W'(1));
   assign last_of_frame    = last_of_subframe && (subframe_r == i_last_subframe);
+  assign burst_gap        = FT_W'({subframe_now.burst_idle, TICK_PHASE_W'(0)});
 
   assign o_tbl_req        = (stage_r == STAGE_READ);
   assign o_tbl_addr       = entry_r;
@@ -182,8 +184,11 @@ module fw_sched_walker
                        (HALF_FT_W + 1)'(work_gap_r[HALF_FT_W-1:0]);
       end
       if (stage_r == STAGE_LAST) begin
-        start_time_r <= {work_r.t_end[FT_W-1:HALF_FT_W] + work_gap_r[FT_W-1:HALF_FT_W] +
-                         HALF_FT_W'(start_low_r[HALF_FT_W]), start_low_r[HALF_FT_W-1:0]};
+        start_time_r <= {
+          work_r.t_end[FT_W-1:HALF_FT_W] + work_gap_r[FT_W-1:HALF_FT_W] +
+              HALF_FT_W'(start_low_r[HALF_FT_W]),
+          start_low_r[HALF_FT_W-1:0]
+        };
       end
     end
   end
@@ -242,7 +247,7 @@ module fw_sched_walker
         work_r.last_of_subframe <= last_of_subframe;
         work_r.last_of_frame    <= last_of_frame;
         work_m_r                <= m_r;
-        work_gap_r              <= last_of_burst ? FT_W'({subframe_now.burst_idle, TICK_PHASE_W'(0)}) : '0;
+        work_gap_r              <= last_of_burst ? burst_gap : '0;
       end
 
       STAGE_ENTRY: begin
@@ -250,7 +255,7 @@ module fw_sched_walker
       end
 
       STAGE_PROFILE: begin
-        profile_r <= i_profiles[profile_sel];
+        profile_r      <= i_profiles[profile_sel];
         work_r.profile <= profile_sel;
       end
 
@@ -284,11 +289,11 @@ module fw_sched_walker
       end
 
       STAGE_TAIL: begin
-        work_r.t_tx_off  <= work_r.t_end + FT_W'(i_txrx.tx_lag);
-        adc_off_low_r    <= (HALF_FT_W + 1)'(work_r.t_adc_on[HALF_FT_W-1:0]) +
-                            (HALF_FT_W + 1)'(adc_len_r[HALF_FT_W-1:0]);
-        work_r.t_rx_on   <= work_r.t_adc_on - FT_W'(i_txrx.rx_lead);
-        work_fe_r        <= work_r.t_end + FT_W'(max_lag_r);
+        work_r.t_tx_off <= work_r.t_end + FT_W'(i_txrx.tx_lag);
+        adc_off_low_r <= (HALF_FT_W + 1)'(work_r.t_adc_on[HALF_FT_W-1:0]) +
+                         (HALF_FT_W + 1)'(adc_len_r[HALF_FT_W-1:0]);
+        work_r.t_rx_on <= work_r.t_adc_on - FT_W'(i_txrx.rx_lead);
+        work_fe_r <= work_r.t_end + FT_W'(max_lag_r);
       end
 
       // The ADC window end is summed in halves over STAGE_TAIL and STAGE_LAST,
@@ -340,7 +345,10 @@ module fw_sched_walker
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  int unsigned resolve_cycles;
+  int unsigned            resolve_cycles;
+  logic                   out_stall;
+  logic signed [FT_W-1:0] ramp_delay;
+  logic signed [FT_W-1:0] ramp_length;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || stage_r == STAGE_IDLE || stage_r == STAGE_DONE) begin
@@ -350,24 +358,29 @@ module fw_sched_walker
     end
   end
 
-  a_resolve_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    resolve_cycles < RESOLVE_LIMIT)
-  else $error("fw_sched_walker: chirp %0d not resolved within %0d cycles", work_r.idx, RESOLVE_LIMIT);
+  assign out_stall   = o_valid && !i_ready && !i_flush && !i_start;
+  assign ramp_delay  = o_desc.t_ramp - o_desc.t_start;
+  assign ramp_length = o_desc.t_end - o_desc.t_ramp;
 
-  a_out_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready && !i_flush && !i_start |=> o_valid && $stable(o_desc))
+  a_resolve_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) resolve_cycles < RESOLVE_LIMIT)
+  else
+    $error("fw_sched_walker: chirp %0d not resolved within %0d cycles", work_r.idx, RESOLVE_LIMIT);
+
+  a_out_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_stall |=> o_valid && $stable(o_desc))
   else $error("fw_sched_walker: output dropped or changed before it was taken");
 
-  a_ramp_after_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> $signed(o_desc.t_ramp - o_desc.t_start) > 0)
+  a_ramp_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> ramp_delay > 0)
   else $error("fw_sched_walker: chirp %0d ramp start not after its start", o_desc.idx);
 
-  a_end_after_ramp : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> $signed(o_desc.t_end - o_desc.t_ramp) > 0)
+  a_end_after_ramp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> ramp_length > 0)
   else $error("fw_sched_walker: chirp %0d ramp end not after its ramp start", o_desc.idx);
 
-  a_read_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tbl_req |-> walking_r)
+  a_read_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req |-> walking_r)
   else $error("fw_sched_walker: table read after the last chirp");
 `endif
 
