@@ -11,10 +11,10 @@ module fw_clkgate (
 `ifdef FW_ASIC_CELLS
 
   ICGx1_ASAP7_75t_R u_icg (
-    .CLK  (i_clk),
-    .ENA  (i_en),
-    .SE   (1'b0),
-    .GCLK (o_gclk)
+    .CLK (i_clk),
+    .ENA (i_en),
+    .SE  (1'b0),
+    .GCLK(o_gclk)
   );
 
 `else

@@ -3,16 +3,16 @@
 // ============================================================================
 
 module fw_fifo #(
-  parameter int WIDTH = 32,
-  parameter int DEPTH = 16,
+  parameter int WIDTH   = 32,
+  parameter int DEPTH   = 16,
   parameter int LEVEL_W = $clog2(DEPTH + 1)
 ) (
   input  logic               i_clk,
   input  logic               i_rst_n,
   input  logic               i_push,
-  input  logic [WIDTH-1:0]   i_data,
+  input  logic [  WIDTH-1:0] i_data,
   input  logic               i_pop,
-  output logic [WIDTH-1:0]   o_data,
+  output logic [  WIDTH-1:0] o_data,
   output logic               o_empty,
   output logic               o_full,
   output logic [LEVEL_W-1:0] o_level
@@ -20,13 +20,13 @@ module fw_fifo #(
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  logic [DEPTH-1:0][WIDTH-1:0] mem_r;
-  logic [PTR_W-1:0]            wr_ptr_r;
-  logic [PTR_W-1:0]            rd_ptr_r;
-  logic [LEVEL_W-1:0]          level_r;
-  logic                        do_push;
-  logic                        do_pop;
-  logic [WIDTH-1:0]            head;
+  logic [  DEPTH-1:0][WIDTH-1:0] mem_r;
+  logic [  PTR_W-1:0]            wr_ptr_r;
+  logic [  PTR_W-1:0]            rd_ptr_r;
+  logic [LEVEL_W-1:0]            level_r;
+  logic                          do_push;
+  logic                          do_pop;
+  logic [  WIDTH-1:0]            head;
 
   assign do_pop  = i_pop && !o_empty;
   assign do_push = i_push && (!o_full || do_pop);
@@ -82,16 +82,16 @@ module fw_fifo #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_push |-> !o_full || i_pop)
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full || i_pop)
   else $error("fw_fifo: push while full");
 
-  a_no_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_pop |-> !o_empty)
+  a_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty)
   else $error("fw_fifo: pop while empty");
 
-  a_level_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    level_r <= LEVEL_W'(DEPTH))
+  a_level_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= LEVEL_W'(DEPTH))
   else $error("fw_fifo: level out of range");
 `endif
 

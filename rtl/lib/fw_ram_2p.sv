@@ -10,17 +10,17 @@ module fw_ram_2p #(
   input  logic              i_clk,
   input  logic              i_we,
   input  logic [ADDR_W-1:0] i_waddr,
-  input  logic [WIDTH-1:0]  i_wdata,
+  input  logic [ WIDTH-1:0] i_wdata,
   input  logic              i_re,
   input  logic [ADDR_W-1:0] i_raddr,
-  output logic [WIDTH-1:0]  o_rdata
+  output logic [ WIDTH-1:0] o_rdata
 );
 
-  localparam int MACRO_DEPTH  = 128;
-  localparam int MACRO_WIDTH  = 64;
+  localparam int MACRO_DEPTH = 128;
+  localparam int MACRO_WIDTH = 64;
   localparam int MACRO_ADDR_W = 7;
-  localparam int FLOP_LIMIT   = 4096;
-  localparam bit USE_MACRO    = (DEPTH * WIDTH > FLOP_LIMIT);
+  localparam int FLOP_LIMIT = 4096;
+  localparam bit USE_MACRO = (DEPTH * WIDTH > FLOP_LIMIT);
 
   if (USE_MACRO) begin : g_macro
 
@@ -30,15 +30,15 @@ module fw_ram_2p #(
 
     // Banks of 128 words, each as wide as the array in 64-bit columns. The
     // top column is padded, and its spare bits are never written.
-    localparam int NUM_BANKS   = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int NUM_BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int NUM_COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-    localparam int PAD_W       = NUM_COLUMNS * MACRO_WIDTH;
+    localparam int PAD_W = NUM_COLUMNS * MACRO_WIDTH;
 
-    logic [MACRO_ADDR_W-1:0]         waddr_low;
-    logic [MACRO_ADDR_W-1:0]         raddr_low;
-    logic [PAD_W-1:0]                wdata_pad;
-    logic [PAD_W-1:0]                wmask_pad;
-    logic [NUM_BANKS-1:0][PAD_W-1:0] bank_rdata;
+    logic [MACRO_ADDR_W-1:0]            waddr_low;
+    logic [MACRO_ADDR_W-1:0]            raddr_low;
+    logic [       PAD_W-1:0]            wdata_pad;
+    logic [       PAD_W-1:0]            wmask_pad;
+    logic [   NUM_BANKS-1:0][PAD_W-1:0] bank_rdata;
 
     assign waddr_low = MACRO_ADDR_W'(i_waddr);
     assign raddr_low = MACRO_ADDR_W'(i_raddr);
@@ -59,15 +59,15 @@ module fw_ram_2p #(
 
       for (genvar c = 0; c < NUM_COLUMNS; c++) begin : g_column
         fakeregfile_128x64 u_macro (
-          .rclk      (i_clk),
-          .ren_in    (bank_re),
-          .raddr_in  (raddr_low),
-          .rdata_out (bank_rdata[b][c*MACRO_WIDTH+:MACRO_WIDTH]),
-          .wclk      (i_clk),
-          .wen_in    (bank_we),
-          .waddr_in  (waddr_low),
-          .wdata_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
-          .wmask_in  (wmask_pad[c*MACRO_WIDTH+:MACRO_WIDTH])
+          .rclk     (i_clk),
+          .ren_in   (bank_re),
+          .raddr_in (raddr_low),
+          .rdata_out(bank_rdata[b][c*MACRO_WIDTH+:MACRO_WIDTH]),
+          .wclk     (i_clk),
+          .wen_in   (bank_we),
+          .waddr_in (waddr_low),
+          .wdata_in (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+          .wmask_in (wmask_pad[c*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end
     end
@@ -119,23 +119,18 @@ module fw_ram_2p #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // verilog_format: off
-  a_no_collision : assert property (@(posedge i_clk)
-    i_we && i_re |-> (i_waddr != i_raddr))
+  a_no_collision :
+  assert property (@(posedge i_clk) i_we && i_re |-> (i_waddr != i_raddr))
   else $error("fw_ram_2p: read and write of address %0d in one cycle", i_raddr);
 
-  // verilog_format: on
-
   if (DEPTH < (1 << ADDR_W)) begin : g_range_check
-    // verilog_format: off
-    a_waddr_range : assert property (@(posedge i_clk)
-      i_we |-> (int'(i_waddr) < DEPTH))
+    a_waddr_range :
+    assert property (@(posedge i_clk) i_we |-> (int'(i_waddr) < DEPTH))
     else $error("fw_ram_2p: write address %0d out of range", i_waddr);
 
-    a_raddr_range : assert property (@(posedge i_clk)
-      i_re |-> (int'(i_raddr) < DEPTH))
+    a_raddr_range :
+    assert property (@(posedge i_clk) i_re |-> (int'(i_raddr) < DEPTH))
     else $error("fw_ram_2p: read address %0d out of range", i_raddr);
-    // verilog_format: on
   end
 `endif
 

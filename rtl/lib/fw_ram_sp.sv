@@ -11,24 +11,24 @@ module fw_ram_sp #(
   input  logic              i_ce,
   input  logic              i_we,
   input  logic [ADDR_W-1:0] i_addr,
-  input  logic [WIDTH-1:0]  i_wdata,
-  output logic [WIDTH-1:0]  o_rdata
+  input  logic [ WIDTH-1:0] i_wdata,
+  output logic [ WIDTH-1:0] o_rdata
 );
 
-  localparam int MACRO_DEPTH  = 256;
-  localparam int MACRO_WIDTH  = 32;
+  localparam int MACRO_DEPTH = 256;
+  localparam int MACRO_WIDTH = 32;
   localparam int MACRO_ADDR_W = 8;
-  localparam int FLOP_LIMIT   = 4096;
-  localparam bit USE_MACRO    = (DEPTH * WIDTH > FLOP_LIMIT);
+  localparam int FLOP_LIMIT = 4096;
+  localparam bit USE_MACRO = (DEPTH * WIDTH > FLOP_LIMIT);
 
   if (USE_MACRO) begin : g_macro
 
     // Arrays above the flop limit map onto 256 x 32 macros
     localparam int NUM_MACROS = DEPTH / MACRO_DEPTH;
-    localparam int SEL_W      = (NUM_MACROS > 1) ? $clog2(NUM_MACROS) : 1;
+    localparam int SEL_W = (NUM_MACROS > 1) ? $clog2(NUM_MACROS) : 1;
 
     logic [NUM_MACROS-1:0][WIDTH-1:0] macro_rdata;
-    logic [SEL_W-1:0]                 sel;
+    logic [     SEL_W-1:0]            sel;
 
     if (NUM_MACROS > 1) begin : g_sel
       assign sel = i_addr[ADDR_W-1:MACRO_ADDR_W];
@@ -38,12 +38,12 @@ module fw_ram_sp #(
 
     for (genvar m = 0; m < NUM_MACROS; m++) begin : g_bank
       fakeram7_256x32 u_macro (
-        .clk     (i_clk),
-        .ce_in   (i_ce && (sel == SEL_W'(m))),
-        .we_in   (i_we),
-        .addr_in (i_addr[MACRO_ADDR_W-1:0]),
-        .wd_in   (i_wdata),
-        .rd_out  (macro_rdata[m])
+        .clk    (i_clk),
+        .ce_in  (i_ce && (sel == SEL_W'(m))),
+        .we_in  (i_we),
+        .addr_in(i_addr[MACRO_ADDR_W-1:0]),
+        .wd_in  (i_wdata),
+        .rd_out (macro_rdata[m])
       );
     end
 
@@ -92,8 +92,8 @@ module fw_ram_sp #(
     end
   end
 
-  a_addr_range : assert property (@(posedge i_clk)
-    i_ce |-> (i_addr < ADDR_W'(DEPTH)) || (DEPTH == (1 << ADDR_W)))
+  a_addr_range :
+  assert property (@(posedge i_clk) i_ce |-> (i_addr < ADDR_W'(DEPTH)) || (DEPTH == (1 << ADDR_W)))
   else $error("fw_ram_sp: address out of range");
 `endif
 
