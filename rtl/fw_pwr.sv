@@ -5,35 +5,35 @@
 module fw_pwr
   import fw_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  pwr_cfg_t                      i_cfg,
-    input  logic        [       FT_W-1:0] i_ft,
-    input  logic                          i_fs_notice,
-    input  logic        [       FT_W-1:0] i_fs_lead,
-    input  logic                          i_frame_busy,
-    // Deep idle is allowed between the frames of a run
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                          i_run_active,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                          i_round_active,
-    input  logic        [   PERIOD_W-1:0] i_period_remaining,
-    input  logic                          i_flush,
-    input  wake_desc_t                    i_wake,
-    input  logic                          i_wake_valid,
-    output logic                          o_wake_ready,
-    input  logic                          i_psel,
-    input  logic                          i_trigger,
-    input  logic                          i_link_activity,
-    output logic        [NUM_DOMAINS-1:0] o_pwr_req,
-    input  logic        [NUM_DOMAINS-1:0] i_pwr_ack,
-    output logic        [NUM_DOMAINS-1:0] o_settled,
-    output logic                          o_cen_sched,
-    output logic                          o_cen_chirp,
-    output logic                          o_cen_round,
-    output logic                          o_deep_idle,
-    output logic                          o_error,
-    output pwr_status_t                   o_status
+  input  logic                          i_clk,
+  input  logic                          i_rst_n,
+  input  pwr_cfg_t                      i_cfg,
+  input  logic        [       FT_W-1:0] i_ft,
+  input  logic                          i_fs_notice,
+  input  logic        [       FT_W-1:0] i_fs_lead,
+  input  logic                          i_frame_busy,
+  // Deep idle is allowed between the frames of a run
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic                          i_run_active,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                          i_round_active,
+  input  logic        [   PERIOD_W-1:0] i_period_remaining,
+  input  logic                          i_flush,
+  input  wake_desc_t                    i_wake,
+  input  logic                          i_wake_valid,
+  output logic                          o_wake_ready,
+  input  logic                          i_psel,
+  input  logic                          i_trigger,
+  input  logic                          i_link_activity,
+  output logic        [NUM_DOMAINS-1:0] o_pwr_req,
+  input  logic        [NUM_DOMAINS-1:0] i_pwr_ack,
+  output logic        [NUM_DOMAINS-1:0] o_settled,
+  output logic                          o_cen_sched,
+  output logic                          o_cen_chirp,
+  output logic                          o_cen_round,
+  output logic                          o_deep_idle,
+  output logic                          o_error,
+  output pwr_status_t                   o_status
 );
 
   localparam int QUEUE_DEPTH = 4;
@@ -192,12 +192,12 @@ module fw_pwr
   logic                             release_hold;
 
   fw_sync #(
-      .WIDTH(NUM_DOMAINS)
+    .WIDTH(NUM_DOMAINS)
   ) u_ack_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_async(i_pwr_ack),
-      .o_sync (ack_sync)
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_async(i_pwr_ack),
+    .o_sync (ack_sync)
   );
 
   always_comb begin
@@ -220,32 +220,32 @@ module fw_pwr
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
     fw_pwr_domain #(
-        .DEPTH(QUEUE_DEPTH)
+      .DEPTH(QUEUE_DEPTH)
     ) u_domain (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_ft          (ft_r),
-        .i_rise_lead   (rise_lead_r[d]),
-        .i_keep        (keep_r[d]),
-        .i_release_lead(release_lead_r[d]),
-        .i_ack_timeout (i_cfg.ack_timeout),
-        .i_force       (i_cfg.force_on[d]),
-        .i_flush       (i_flush),
-        .i_hold        (release_hold),
-        .i_horizon     (horizon_r),
-        .i_horizon_inf (horizon_inf_r),
-        .i_gap_stage   (ing_state_r == ING_GAP),
-        .i_cmp_stage   (ing_state_r == ING_CMP),
-        .i_apply_stage (ing_state_r == ING_APPLY),
-        .i_use         (use_valid[d]),
-        .i_use_start   (use_start[d]),
-        .i_use_end     (use_end[d]),
-        .i_ack_sync    (ack_sync[d]),
-        .o_req         (o_pwr_req[d]),
-        .o_settled     (o_settled[d]),
-        .o_error       (dom_error[d]),
-        .o_error_pulse (dom_error_pulse[d]),
-        .o_empty       (dom_empty[d])
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ft          (ft_r),
+      .i_rise_lead   (rise_lead_r[d]),
+      .i_keep        (keep_r[d]),
+      .i_release_lead(release_lead_r[d]),
+      .i_ack_timeout (i_cfg.ack_timeout),
+      .i_force       (i_cfg.force_on[d]),
+      .i_flush       (i_flush),
+      .i_hold        (release_hold),
+      .i_horizon     (horizon_r),
+      .i_horizon_inf (horizon_inf_r),
+      .i_gap_stage   (ing_state_r == ING_GAP),
+      .i_cmp_stage   (ing_state_r == ING_CMP),
+      .i_apply_stage (ing_state_r == ING_APPLY),
+      .i_use         (use_valid[d]),
+      .i_use_start   (use_start[d]),
+      .i_use_end     (use_end[d]),
+      .i_ack_sync    (ack_sync[d]),
+      .o_req         (o_pwr_req[d]),
+      .o_settled     (o_settled[d]),
+      .o_error       (dom_error[d]),
+      .o_error_pulse (dom_error_pulse[d]),
+      .o_empty       (dom_empty[d])
     );
   end
 
@@ -302,7 +302,7 @@ module fw_pwr
   // Status
   // ==========================================================================
 
-  assign o_error = |dom_error_pulse;
+  assign o_error     = |dom_error_pulse;
 
   always_comb begin
     o_status.req             = o_pwr_req;
@@ -318,7 +318,9 @@ module fw_pwr
 
 `ifndef SYNTHESIS
 
-  logic ft_pending_q;
+  logic                        ft_pending_q;
+  logic                        offer_stall;
+  logic [$bits(wake_desc_t):0] offer;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -329,6 +331,10 @@ module fw_pwr
       ft_pending_q <= 1'b0;
     end
   end
+
+  // Wake descriptor offer, held while it stalls
+  assign offer_stall = i_wake_valid && !o_wake_ready && !i_flush;
+  assign offer       = {i_wake_valid, i_wake};
 
   a_cen_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -349,11 +355,7 @@ module fw_pwr
     o_wake_ready |-> ing_state_r == ING_IDLE);
 
   a_wake_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_wake_valid && !o_wake_ready && !i_flush
-  ) |-> i_wake_valid && $stable(
-      i_wake
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(offer_stall) |-> $stable(offer));
 
   a_notice_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -5,32 +5,32 @@
 module fw_pwr_domain
   import fw_pkg::*;
 #(
-    parameter int DEPTH = 4
+  parameter int DEPTH = 4
 ) (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  logic [ FT_W-1:0] i_ft,
-    input  logic [ FT_W-1:0] i_rise_lead,
-    input  logic [ FT_W-1:0] i_keep,
-    input  logic [ FT_W-1:0] i_release_lead,
-    input  logic [LAT_W-1:0] i_ack_timeout,
-    input  logic             i_force,
-    input  logic             i_flush,
-    input  logic             i_hold,
-    input  logic [ FT_W-1:0] i_horizon,
-    input  logic             i_horizon_inf,
-    input  logic             i_gap_stage,
-    input  logic             i_cmp_stage,
-    input  logic             i_apply_stage,
-    input  logic             i_use,
-    input  logic [ FT_W-1:0] i_use_start,
-    input  logic [ FT_W-1:0] i_use_end,
-    input  logic             i_ack_sync,
-    output logic             o_req,
-    output logic             o_settled,
-    output logic             o_error,
-    output logic             o_error_pulse,
-    output logic             o_empty
+  input  logic             i_clk,
+  input  logic             i_rst_n,
+  input  logic [ FT_W-1:0] i_ft,
+  input  logic [ FT_W-1:0] i_rise_lead,
+  input  logic [ FT_W-1:0] i_keep,
+  input  logic [ FT_W-1:0] i_release_lead,
+  input  logic [LAT_W-1:0] i_ack_timeout,
+  input  logic             i_force,
+  input  logic             i_flush,
+  input  logic             i_hold,
+  input  logic [ FT_W-1:0] i_horizon,
+  input  logic             i_horizon_inf,
+  input  logic             i_gap_stage,
+  input  logic             i_cmp_stage,
+  input  logic             i_apply_stage,
+  input  logic             i_use,
+  input  logic [ FT_W-1:0] i_use_start,
+  input  logic [ FT_W-1:0] i_use_end,
+  input  logic             i_ack_sync,
+  output logic             o_req,
+  output logic             o_settled,
+  output logic             o_error,
+  output logic             o_error_pulse,
+  output logic             o_empty
 );
 
   localparam int CNT_W = $clog2(DEPTH + 1);
@@ -81,12 +81,19 @@ module fw_pwr_domain
   logic                       head_insert;
   logic [CNT_W-1:0]           count_popped;
   logic [IDX_W-1:0]           free_idx;
-  (* keep *)logic [ FT_W-1:0]           rise_stay;
-  (* keep *)logic [ FT_W-1:0]           rise_shift;
-  (* keep *)logic [ FT_W-1:0]           rise_insert;
-  (* keep *)logic [ FT_W-1:0]           release_head;
-  (* keep *)logic [ FT_W-1:0]           release_horizon;
+  (* keep *)
+  logic [ FT_W-1:0]           rise_stay;
+  (* keep *)
+  logic [ FT_W-1:0]           rise_shift;
+  (* keep *)
+  logic [ FT_W-1:0]           rise_insert;
+  (* keep *)
+  logic [ FT_W-1:0]           release_head;
+  (* keep *)
+  logic [ FT_W-1:0]           release_horizon;
   logic                       timeout_hit;
+  logic                       queue_drained;
+  logic                       end_passed;
 
   // ==========================================================================
   // Interval queue
@@ -188,14 +195,16 @@ module fw_pwr_domain
   // The candidates are kept nets, so synthesis cannot share one subtractor
   // behind that late choice. The release bases are kept apart for the same
   // reason.
-  assign head_insert = i_apply_stage && i_use &&
-                       (count_r == '0 || (count_r == CNT_W'(1) && activate));
-  assign rise_stay = q_start_r[0] - i_rise_lead;
-  assign rise_shift = q_start_r[SECOND] - i_rise_lead;
-  assign rise_insert = i_use_start - i_rise_lead;
+  assign queue_drained   = count_r == '0 || (count_r == CNT_W'(1) && activate);
+  assign head_insert     = i_apply_stage && i_use && queue_drained;
+  assign rise_stay       = q_start_r[0] - i_rise_lead;
+  assign rise_shift      = q_start_r[SECOND] - i_rise_lead;
+  assign rise_insert     = i_use_start - i_rise_lead;
 
-  assign release_head = q_start_r[0] - i_release_lead;
+  assign release_head    = q_start_r[0] - i_release_lead;
   assign release_horizon = i_horizon - i_release_lead;
+
+  assign end_passed      = $signed(cur_end_cmp_r - i_ft) < 0;
 
   // A changed head or interval end suppresses its compare for one cycle, so
   // a flag never refers to the interval that was just replaced.
@@ -223,13 +232,11 @@ module fw_pwr_domain
       end else if (end_due_r) begin
         cur_valid_r <= 1'b0;
       end
-      end_due_r <= cur_valid_r && !activate && !end_due_r && !i_flush && $signed(
-          cur_end_cmp_r - i_ft
-      ) < 0;
+      end_due_r      <= cur_valid_r && !activate && !end_due_r && !i_flush && end_passed;
 
       release_base_r <= count_r != '0 ? release_head : release_horizon;
-      release_inf_r <= count_r == '0 && i_horizon_inf;
-      release_ok_r <= !i_hold && (release_inf_r || $signed(release_base_r - i_ft) >= 0);
+      release_inf_r  <= count_r == '0 && i_horizon_inf;
+      release_ok_r   <= !i_hold && (release_inf_r || $signed(release_base_r - i_ft) >= 0);
     end
   end
 
@@ -284,9 +291,14 @@ module fw_pwr_domain
 
   logic [FT_W-1:0] cur_start_q;
   logic [FT_W-1:0] head_rise_q;
+  logic            force_q;
+  logic            start_near;
+  logic            last_end_at_tail;
+  logic            head_ordered;
 
   always_ff @(posedge i_clk) begin
     head_rise_q <= q_start_nxt[0] - i_rise_lead;
+    force_q     <= i_force;
   end
 
   always_ff @(posedge i_clk) begin
@@ -295,6 +307,10 @@ module fw_pwr_domain
     end
   end
 
+  assign start_near       = $signed(cur_start_q - i_ft) <= $signed(i_rise_lead + FT_W'(13));
+  assign last_end_at_tail = last_end_r == q_end_r[IDX_W'(count_r-CNT_W'(1))];
+  assign head_ordered     = $signed(q_end_r[0] - q_start_r[0]) > 0;
+
   a_rise_ack_low :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(req_r) |-> $past(!i_ack_sync));
 
@@ -302,15 +318,7 @@ module fw_pwr_domain
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_settled |-> req_r);
 
   a_rise_not_early :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
-      req_r
-  ) && !$past(
-      i_force
-  ) |-> $signed(
-      cur_start_q - i_ft
-  ) <= $signed(
-      i_rise_lead + FT_W'(13)
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(req_r) && !force_q |-> start_near);
 
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
@@ -319,18 +327,14 @@ module fw_pwr_domain
   assert property (@(posedge i_clk) disable iff (!i_rst_n) activate |-> count_r != '0);
 
   a_tail_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r != '0 |-> last_end_r == q_end_r[
-      IDX_W'(count_r-CNT_W'(1))
-  ]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r != '0 |-> last_end_at_tail);
 
   a_head_rise :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     head_ok_r |-> head_rise_r == head_rise_q);
 
   a_head_ordered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r != '0 |-> $signed(
-      q_end_r[0] - q_start_r[0]
-  ) > 0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r != '0 |-> head_ordered);
 
   a_pulse_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) error_pulse_r |=> !error_pulse_r);

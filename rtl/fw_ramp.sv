@@ -5,25 +5,25 @@
 module fw_ramp
   import fw_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_cen,
-    input  logic        [         FT_W-1:0] i_ft,
-    input  logic                            i_flush,
-    // The ramp reads only its own fields of the descriptor
-    // verilator lint_off UNUSEDSIGNAL
-    input  chirp_desc_t                     i_desc,
-    // verilator lint_on UNUSEDSIGNAL
-    input  logic                            i_desc_valid,
-    output logic                            o_desc_ready,
-    input  logic                            i_pll_settled,
-    output logic        [        FCW_W-1:0] o_fcw,
-    output logic                            o_fcw_valid,
-    output logic                            o_fcw_start,
-    output logic                            o_fcw_ramp,
-    output logic        [PROFILE_IDX_W-1:0] o_fcw_profile,
-    output logic                            o_late_return,
-    output logic                            o_late_pll
+  input  logic                            i_clk,
+  input  logic                            i_rst_n,
+  input  logic                            i_cen,
+  input  logic        [         FT_W-1:0] i_ft,
+  input  logic                            i_flush,
+  // The ramp reads only its own fields of the descriptor
+  // verilator lint_off UNUSEDSIGNAL
+  input  chirp_desc_t                     i_desc,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic                            i_desc_valid,
+  output logic                            o_desc_ready,
+  input  logic                            i_pll_settled,
+  output logic        [        FCW_W-1:0] o_fcw,
+  output logic                            o_fcw_valid,
+  output logic                            o_fcw_start,
+  output logic                            o_fcw_ramp,
+  output logic        [PROFILE_IDX_W-1:0] o_fcw_profile,
+  output logic                            o_late_return,
+  output logic                            o_late_pll
 );
 
   // ==========================================================================
@@ -107,6 +107,7 @@ module fw_ramp
   logic        [        FCW_W-1:0] ret_sum_r;
 
   logic        [         HALF_W:0] low_sum;
+  logic        [       HALF_W-1:0] step_high;
   logic        [       HALF_W-1:0] high_sum;
   logic        [        FCW_W-1:0] acc_word;
   logic                            ret_up;
@@ -129,9 +130,9 @@ module fw_ramp
 
   // Reset forces the gate open so that the synchronous reset always lands
   fw_clkgate u_clkgate (
-      .i_clk (i_clk),
-      .i_en  (i_cen || !i_rst_n),
-      .o_gclk(gclk)
+    .i_clk (i_clk),
+    .i_en  (i_cen || !i_rst_n),
+    .o_gclk(gclk)
   );
 
   // ==========================================================================
@@ -266,17 +267,16 @@ module fw_ramp
   // Accumulator
   // ==========================================================================
 
-  assign low_sum = {1'b0, acc_r[HALF_W-1:0]} + {1'b0, work_step_r[HALF_W-1:0]};
-  assign high_sum = acc_r[ACC_W-1:HALF_W]
-                  + {{SEXT_W{work_step_r[SLOPE_W-1]}}, work_step_r[SLOPE_W-1:HALF_W]}
-                  + HALF_W'(carry_r);
+  assign low_sum   = {1'b0, acc_r[HALF_W-1:0]} + {1'b0, work_step_r[HALF_W-1:0]};
+  assign step_high = {{SEXT_W{work_step_r[SLOPE_W-1]}}, work_step_r[SLOPE_W-1:HALF_W]};
+  assign high_sum  = acc_r[ACC_W-1:HALF_W] + step_high + HALF_W'(carry_r);
 
   // The return works on the upper 32 bits only, because the target and the
   // step have no fraction and the fraction of A rides along unchanged
-  assign acc_word = acc_r[ACC_W-1:ACC_FRAC_W];
-  assign ret_up = (acc_word < work_start_r);
-  assign ret_add = {1'b0, acc_word} + {1'b0, work_step_r};
-  assign ret_sub = {1'b0, acc_word} - {1'b0, work_step_r};
+  assign acc_word  = acc_r[ACC_W-1:ACC_FRAC_W];
+  assign ret_up    = (acc_word < work_start_r);
+  assign ret_add   = {1'b0, acc_word} + {1'b0, work_step_r};
+  assign ret_sub   = {1'b0, acc_word} - {1'b0, work_step_r};
 
   // A carry or borrow out means the step passed the target
   always_comb begin
@@ -398,6 +398,11 @@ module fw_ramp
     end
   end
 
+  // Tag fields of the output word
+  logic [PROFILE_IDX_W+1:0] fcw_tag;
+
+  assign fcw_tag = {o_fcw_start, o_fcw_ramp, o_fcw_profile};
+
   a_end_word :
   assert property (@(posedge gclk) disable iff (!i_rst_n)
     (phase == PH_OUTPUT) && end_r |-> acc_r == model_end_r)
@@ -421,8 +426,7 @@ module fw_ramp
   else $error("fw_ramp: fcw changed without fcw_valid");
 
   a_tag_with_valid :
-  assert property (@(posedge gclk) disable iff (!i_rst_n)
-    !o_fcw_valid |-> $stable({o_fcw_start, o_fcw_ramp, o_fcw_profile}))
+  assert property (@(posedge gclk) disable iff (!i_rst_n) !o_fcw_valid |-> $stable(fcw_tag))
   else $error("fw_ramp: tag changed without fcw_valid");
 
   a_start_in_ramp :

@@ -5,25 +5,25 @@
 module fw_tbase
   import fw_pkg::*;
 #(
-    parameter int TS_DEPTH = 16
+  parameter int TS_DEPTH = 16
 ) (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  tbase_cfg_t                      i_cfg,
-    input  logic                            i_fs_strobe,
-    input  logic          [     CODE_W-1:0] i_fs_code,
-    input  logic                            i_frame_start,
-    input  logic          [FRAME_IDX_W-1:0] i_frame_idx,
-    input  logic                            i_chirp_start,
-    // A timestamp keeps only the low 16 bits of the chirp index
-    // verilator lint_off UNUSEDSIGNAL
-    input  logic          [CHIRP_IDX_W-1:0] i_chirp_idx,
-    // verilator lint_on UNUSEDSIGNAL
-    input  logic                            i_time_latch,
-    input  logic                            i_ts_pop,
-    output logic                            o_ts_level_hit,
-    output logic                            o_ts_overflow,
-    output tbase_status_t                   o_status
+  input  logic                            i_clk,
+  input  logic                            i_rst_n,
+  input  tbase_cfg_t                      i_cfg,
+  input  logic                            i_fs_strobe,
+  input  logic          [     CODE_W-1:0] i_fs_code,
+  input  logic                            i_frame_start,
+  input  logic          [FRAME_IDX_W-1:0] i_frame_idx,
+  input  logic                            i_chirp_start,
+  // A timestamp keeps only the low 16 bits of the chirp index
+  // verilator lint_off UNUSEDSIGNAL
+  input  logic          [CHIRP_IDX_W-1:0] i_chirp_idx,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic                            i_time_latch,
+  input  logic                            i_ts_pop,
+  output logic                            o_ts_level_hit,
+  output logic                            o_ts_overflow,
+  output tbase_status_t                   o_status
 );
 
   // ==========================================================================
@@ -87,6 +87,7 @@ module fw_tbase
   logic                        fifo_push;
   logic                        fifo_pop;
   logic                        drop;
+  logic                        level_reached;
   ts_entry_t                   head_entry;
   logic                        fifo_empty;
   logic                        fifo_full;
@@ -221,24 +222,26 @@ module fw_tbase
   // Timestamp FIFO
   // ==========================================================================
 
-  assign fifo_pop  = i_ts_pop && !fifo_empty;
-  assign fifo_push = want_push && (!fifo_full || fifo_pop);
-  assign drop      = want_push && fifo_full && !fifo_pop;
+  assign fifo_pop      = i_ts_pop && !fifo_empty;
+  assign fifo_push     = want_push && (!fifo_full || fifo_pop);
+  assign drop          = want_push && fifo_full && !fifo_pop;
+
+  assign level_reached = (CMP_W'(fifo_level) + 1'b1 == CMP_W'(i_cfg.ts_level));
 
   fw_fifo #(
-      .WIDTH  (ENTRY_W),
-      .DEPTH  (TS_DEPTH),
-      .LEVEL_W(LEVEL_W)
+    .WIDTH  (ENTRY_W),
+    .DEPTH  (TS_DEPTH),
+    .LEVEL_W(LEVEL_W)
   ) u_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (fifo_push),
-      .i_data (push_entry),
-      .i_pop  (fifo_pop),
-      .o_data (head_entry),
-      .o_empty(fifo_empty),
-      .o_full (fifo_full),
-      .o_level(fifo_level)
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (fifo_push),
+    .i_data (push_entry),
+    .i_pop  (fifo_pop),
+    .o_data (head_entry),
+    .o_empty(fifo_empty),
+    .o_full (fifo_full),
+    .o_level(fifo_level)
   );
 
   always_ff @(posedge i_clk) begin
@@ -247,9 +250,8 @@ module fw_tbase
       overflow_r        <= 1'b0;
       overflow_sticky_r <= 1'b0;
     end else begin
-      level_hit_r       <= fifo_push && !fifo_pop && (i_cfg.ts_level != '0)
-                        && (CMP_W'(fifo_level) + 1'b1 == CMP_W'(i_cfg.ts_level));
-      overflow_r <= drop;
+      level_hit_r       <= fifo_push && !fifo_pop && (i_cfg.ts_level != '0) && level_reached;
+      overflow_r        <= drop;
       overflow_sticky_r <= overflow_sticky_r || drop;
     end
   end
@@ -278,17 +280,24 @@ module fw_tbase
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Expected time and fraction, from the cycle before
+  logic [     TIME_W-1:0] time_next_q;
+  logic [TIME_FRAC_W-1:0] frac_q;
+  logic                   time_stepped;
+
+  always_ff @(posedge i_clk) begin
+    time_next_q <= now_time + 1'b1;
+    frac_q      <= time_frac_r;
+  end
+
+  assign time_stepped = ({time_hi_r, time_lo_r} == time_next_q);
+
   a_time_advance :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) |=> ({time_hi_r, time_lo_r} == $past(
-      now_time
-  ) + 1'b1))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |=> time_stepped)
   else $error("fw_tbase: time did not advance by one cycle");
 
   a_frac_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !align |=> (time_frac_r == $past(
-      time_frac_r
-  )))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !align |=> (time_frac_r == frac_q))
   else $error("fw_tbase: fraction changed outside an alignment");
 
   a_lo_ones :

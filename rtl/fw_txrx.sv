@@ -5,32 +5,32 @@
 module fw_txrx
   import fw_pkg::*;
 #(
-    parameter int NUM_TX = 4
+  parameter int NUM_TX = 4
 ) (
-    input  logic                                       i_clk,
-    input  logic                                       i_rst_n,
-    input  logic                                       i_cen,
-    input  logic        [       FT_W-1:0]              i_ft,
-    input  logic                                       i_flush,
-    // Only ADC_DIV and the event fields of the descriptor are used here
-    // verilator lint_off UNUSEDSIGNAL
-    input  txrx_cfg_t                                  i_cfg,
-    input  chirp_desc_t                                i_desc,
-    // verilator lint_on UNUSEDSIGNAL
-    input  logic                                       i_desc_valid,
-    output logic                                       o_desc_ready,
-    // The PLL settled state is checked by the ramp
-    // verilator lint_off UNUSEDSIGNAL
-    input  logic        [NUM_DOMAINS-1:0]              i_settled,
-    // verilator lint_on UNUSEDSIGNAL
-    output logic        [     NUM_TX-1:0]              o_tx_en,
-    output logic        [     NUM_TX-1:0][PHASE_W-1:0] o_tx_phase,
-    output logic                                       o_rx_en,
-    output logic                                       o_adc_win,
-    output logic                                       o_adc_sample,
-    output logic                                       o_late_tx,
-    output logic                                       o_late_rx,
-    output logic                                       o_late_adc
+  input  logic                                       i_clk,
+  input  logic                                       i_rst_n,
+  input  logic                                       i_cen,
+  input  logic        [       FT_W-1:0]              i_ft,
+  input  logic                                       i_flush,
+  // Only ADC_DIV and the event fields of the descriptor are used here
+  // verilator lint_off UNUSEDSIGNAL
+  input  txrx_cfg_t                                  i_cfg,
+  input  chirp_desc_t                                i_desc,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic                                       i_desc_valid,
+  output logic                                       o_desc_ready,
+  // The PLL settled state is checked by the ramp
+  // verilator lint_off UNUSEDSIGNAL
+  input  logic        [NUM_DOMAINS-1:0]              i_settled,
+  // verilator lint_on UNUSEDSIGNAL
+  output logic        [     NUM_TX-1:0]              o_tx_en,
+  output logic        [     NUM_TX-1:0][PHASE_W-1:0] o_tx_phase,
+  output logic                                       o_rx_en,
+  output logic                                       o_adc_win,
+  output logic                                       o_adc_sample,
+  output logic                                       o_late_tx,
+  output logic                                       o_late_rx,
+  output logic                                       o_late_adc
 );
 
   // ==========================================================================
@@ -69,6 +69,8 @@ module fw_txrx
 
   logic       [     FT_W-1:0] ft_next_r;
 
+  logic       [          1:0] first_slot;
+  logic       [          1:0] adc_slot;
   logic       [          1:0] hit_start;
   logic       [          1:0] hit_tx_on;
   logic       [          1:0] hit_tx_off;
@@ -76,6 +78,8 @@ module fw_txrx
   logic       [          1:0] hit_rx_off;
   logic       [          1:0] hit_adc_on;
   logic       [          1:0] hit_adc_off;
+  logic       [          1:0] tx_finished;
+  logic       [          1:0] rx_finished;
 
   logic                       tx_settled;
   logic                       rx_settled;
@@ -108,9 +112,9 @@ module fw_txrx
 
   // Reset forces the gate open so that the synchronous reset always lands
   fw_clkgate u_clkgate (
-      .i_clk (i_clk),
-      .i_en  (i_cen || !i_rst_n),
-      .o_gclk(gclk)
+    .i_clk (i_clk),
+    .i_en  (i_cen || !i_rst_n),
+    .o_gclk(gclk)
   );
 
   // ==========================================================================
@@ -128,23 +132,22 @@ module fw_txrx
   end
 
   for (genvar s = 0; s < 2; s++) begin : g_match
-    assign hit_start[s]   = slot_valid_r[s] && slot_r[s].first_of_frame
-                         && (ft_next_r == slot_r[s].t_start);
-    assign hit_tx_on[s] = slot_valid_r[s] && (ft_next_r == slot_r[s].t_tx_on);
-    assign hit_tx_off[s] = slot_valid_r[s] && (ft_next_r == slot_r[s].t_tx_off);
-    assign hit_rx_on[s] = slot_valid_r[s] && slot_r[s].adc_used && (ft_next_r == slot_r[s].t_rx_on);
-    assign hit_rx_off[s]  = slot_valid_r[s] && slot_r[s].adc_used
-                         && (ft_next_r == slot_r[s].t_rx_off);
-    assign hit_adc_on[s]  = slot_valid_r[s] && slot_r[s].adc_used
-                         && (ft_next_r == slot_r[s].t_adc_on);
-    assign hit_adc_off[s] = slot_valid_r[s] && slot_r[s].adc_used
-                         && (ft_next_r == slot_r[s].t_adc_off);
+    assign first_slot[s]  = slot_valid_r[s] && slot_r[s].first_of_frame;
+    assign adc_slot[s]    = slot_valid_r[s] && slot_r[s].adc_used;
+
+    assign hit_start[s]   = first_slot[s] && (ft_next_r == slot_r[s].t_start);
+    assign hit_tx_on[s]   = slot_valid_r[s] && (ft_next_r == slot_r[s].t_tx_on);
+    assign hit_tx_off[s]  = slot_valid_r[s] && (ft_next_r == slot_r[s].t_tx_off);
+    assign hit_rx_on[s]   = adc_slot[s] && (ft_next_r == slot_r[s].t_rx_on);
+    assign hit_rx_off[s]  = adc_slot[s] && (ft_next_r == slot_r[s].t_rx_off);
+    assign hit_adc_on[s]  = adc_slot[s] && (ft_next_r == slot_r[s].t_adc_on);
+    assign hit_adc_off[s] = adc_slot[s] && (ft_next_r == slot_r[s].t_adc_off);
 
     // The transmitter off time is never before E, and the receiver off
     // time is never before the ADC window closes
-    assign slot_free[s]   = slot_valid_r[s]
-                         && (tx_done_r[s] || hit_tx_off[s])
-                         && (!slot_r[s].adc_used || rx_done_r[s] || hit_rx_off[s]);
+    assign tx_finished[s] = tx_done_r[s] || hit_tx_off[s];
+    assign rx_finished[s] = !slot_r[s].adc_used || rx_done_r[s] || hit_rx_off[s];
+    assign slot_free[s]   = slot_valid_r[s] && tx_finished[s] && rx_finished[s];
   end
 
   // ==========================================================================
@@ -381,10 +384,12 @@ module fw_txrx
   else $error("fw_txrx: output left on after flush");
 
   for (genvar t = 0; t < NUM_TX; t++) begin : g_phase_check
+    logic [PHASE_W-1:0] phase;
+
+    assign phase = o_tx_phase[t];
+
     a_phase_stable :
-    assert property (@(posedge gclk) disable iff (!i_rst_n) (o_tx_phase[t] != $past(
-        o_tx_phase[t]
-    )) |-> !o_tx_en[t])
+    assert property (@(posedge gclk) disable iff (!i_rst_n) phase != $past(phase) |-> !o_tx_en[t])
     else $error("fw_txrx: phase of transmitter %0d changed while enabled", t);
   end
 `endif
