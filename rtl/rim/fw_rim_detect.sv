@@ -7,14 +7,14 @@ module fw_rim_detect
 #(
   parameter int NUM_RX = RIM_MAX_RX
 ) (
-  input  logic                              i_clk,
-  input  logic                              i_rst_n,
-  input  rim_settings_t [1:0]               i_active,
-  input  rim_vec_t                          i_vec,
-  input  logic [NUM_RX*RIM_SMP_W-1:0]       i_data,
-  output rim_vec_t                          o_vec,
-  output logic [NUM_RX-1:0]                 o_det,
-  output logic [NUM_RX-1:0][RIM_LEVEL_W-1:0] o_level
+  input  logic                                                  i_clk,
+  input  logic                                                  i_rst_n,
+  input  rim_settings_t [                 1:0]                  i_active,
+  input  rim_vec_t                                              i_vec,
+  input  logic          [NUM_RX*RIM_SMP_W-1:0]                  i_data,
+  output rim_vec_t                                              o_vec,
+  output logic          [          NUM_RX-1:0]                  o_det,
+  output logic          [          NUM_RX-1:0][RIM_LEVEL_W-1:0] o_level
 );
 
   // ==========================================================================
@@ -23,15 +23,15 @@ module fw_rim_detect
 
   // Seen vectors are numbered modulo 2^SEQ_W, which must exceed LAG so that
   // a pending result finds exactly the vector it is due at
-  localparam int SEQ_W    = $clog2(RIM_LAG) + 1;
-  localparam int SINCE_W  = SEQ_W;
-  localparam int POS_W    = 2;
-  localparam int VOTE_W   = $clog2(NUM_RX + 1);
-  localparam int NEED_W   = (VOTE_W > RIM_VOTES_W) ? VOTE_W : RIM_VOTES_W;
+  localparam int SEQ_W = $clog2(RIM_LAG) + 1;
+  localparam int SINCE_W = SEQ_W;
+  localparam int POS_W = 2;
+  localparam int VOTE_W = $clog2(NUM_RX + 1);
+  localparam int NEED_W = (VOTE_W > RIM_VOTES_W) ? VOTE_W : RIM_VOTES_W;
 
   localparam logic [SINCE_W-1:0] SINCE_FULL = '1;
-  localparam logic [SINCE_W-1:0] LAG_SINCE  = SINCE_W'(RIM_LAG);
-  localparam logic [POS_W-1:0]   POS_FULL   = POS_W'(2);
+  localparam logic [SINCE_W-1:0] LAG_SINCE = SINCE_W'(RIM_LAG);
+  localparam logic [POS_W-1:0] POS_FULL = POS_W'(2);
 
   function automatic logic seen_mode(input rim_mode_e mode);
     return (mode == RIM_MODE_DETECT) || (mode == RIM_MODE_SUPPRESS);
@@ -41,62 +41,62 @@ module fw_rim_detect
   // Signals
   // ==========================================================================
 
-  rim_settings_t                    cfg1;
-  rim_settings_t                    cfg2;
-  rim_settings_t                    cfg3;
-  rim_settings_t                    cfg4;
-  logic                             unused_ok;
+  rim_settings_t                   cfg1;
+  rim_settings_t                   cfg2;
+  rim_settings_t                   cfg3;
+  rim_settings_t                   cfg4;
+  logic                            unused_ok;
 
-  logic                             seen1;
-  logic [POS_W-1:0]                 pos1;
-  logic                             short1;
-  logic                             load_init;
-  logic                             since_ok;
+  logic                            seen1;
+  logic          [      POS_W-1:0] pos1;
+  logic                            short1;
+  logic                            load_init;
+  logic                            since_ok;
 
-  logic [POS_W-1:0]                 pos_r;
-  logic [SEQ_W-1:0]                 seq_r;
-  logic [SINCE_W-1:0]               since_r;
-  logic                             seen_any_r;
+  logic          [      POS_W-1:0] pos_r;
+  logic          [      SEQ_W-1:0] seq_r;
+  logic          [    SINCE_W-1:0] since_r;
+  logic                            seen_any_r;
 
-  rim_vec_t                         s1_vec_r;
-  logic                             s1_seen_r;
-  logic                             s1_short_r;
-  logic                             s1_load_r;
-  logic [SEQ_W-1:0]                 s1_seq_r;
-  logic                             s1_diff2_r;
-  logic [RIM_CLIP_W-1:0]            s1_clip_level_r;
+  rim_vec_t                        s1_vec_r;
+  logic                            s1_seen_r;
+  logic                            s1_short_r;
+  logic                            s1_load_r;
+  logic          [      SEQ_W-1:0] s1_seq_r;
+  logic                            s1_diff2_r;
+  logic          [ RIM_CLIP_W-1:0] s1_clip_level_r;
 
-  rim_vec_t                         s2_vec_r;
-  logic                             s2_seen_r;
-  logic                             s2_short_r;
-  logic                             s2_load_r;
-  logic [SEQ_W-1:0]                 s2_seq_r;
-  logic [NUM_RX-1:0]                s2_enable_r;
-  logic                             s2_joint_r;
-  logic [NEED_W-1:0]                s2_need_r;
-  logic [RIM_LEVEL_W-1:0]           s2_thr_floor_r;
-  logic [RIM_HOLD_W-1:0]            hold;
+  rim_vec_t                        s2_vec_r;
+  logic                            s2_seen_r;
+  logic                            s2_short_r;
+  logic                            s2_load_r;
+  logic          [      SEQ_W-1:0] s2_seq_r;
+  logic          [     NUM_RX-1:0] s2_enable_r;
+  logic                            s2_joint_r;
+  logic          [     NEED_W-1:0] s2_need_r;
+  logic          [RIM_LEVEL_W-1:0] s2_thr_floor_r;
+  logic          [ RIM_HOLD_W-1:0] hold;
 
-  logic [NUM_RX-1:0]                hit;
-  logic [VOTE_W-1:0]                votes;
-  logic [NUM_RX-1:0]                det;
+  logic          [     NUM_RX-1:0] hit;
+  logic          [     VOTE_W-1:0] votes;
+  logic          [     NUM_RX-1:0] det;
 
-  rim_vec_t                         s3_vec_r;
-  logic [NUM_RX-1:0]                s3_det_r;
-  logic                             s3_seen_r;
-  logic                             s3_short_r;
-  logic                             s3_load_r;
-  logic [SEQ_W-1:0]                 s3_seq_r;
-  logic [RIM_HOLD_W-1:0]            s3_hold_r;
+  rim_vec_t                        s3_vec_r;
+  logic          [     NUM_RX-1:0] s3_det_r;
+  logic                            s3_seen_r;
+  logic                            s3_short_r;
+  logic                            s3_load_r;
+  logic          [      SEQ_W-1:0] s3_seq_r;
+  logic          [ RIM_HOLD_W-1:0] s3_hold_r;
 
   // ==========================================================================
   // Stage 1: chirp position, level loads and sequence
   // ==========================================================================
 
-  assign cfg1   = i_active[i_vec.sel];
-  assign seen1  = i_vec.valid && seen_mode(cfg1.mode);
-  assign pos1   = i_vec.first ? '0 : pos_r;
-  assign short1 = (pos1 == '0) || (cfg1.diff2 && (pos1 == POS_W'(1)));
+  assign cfg1      = i_active[i_vec.sel];
+  assign seen1     = i_vec.valid && seen_mode(cfg1.mode);
+  assign pos1      = i_vec.first ? '0 : pos_r;
+  assign short1    = (pos1 == '0) || (cfg1.diff2 && (pos1 == POS_W'(1)));
 
   // A level load at a chirp start also drops any result whose block ended
   // before it, including one still in the pipeline. Such a result falls due
@@ -237,37 +237,37 @@ module fw_rim_detect
   // Channel lanes
   // ==========================================================================
 
-  assign cfg4 = i_active[s3_vec_r.sel];
+  assign cfg4  = i_active[s3_vec_r.sel];
 
   for (genvar c = 0; c < NUM_RX; c++) begin : g_lane
     fw_rim_detect_lane #(
       .SEQ_W(SEQ_W)
     ) u_lane (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (i_vec.valid),
-      .i_seen       (seen1),
-      .i_sample     (i_data[c*RIM_SMP_W+:RIM_SMP_W]),
-      .i_load_init  (load_init),
-      .i_level_init (cfg1.level_init),
-      .i_seq        (seq_r),
-      .i_since_ok   (since_ok),
-      .i_thr_mult   (cfg1.thr_mult),
-      .i_short      (s1_short_r),
-      .i_diff2      (s1_diff2_r),
-      .i_clip_level (s1_clip_level_r),
-      .i_enable     (s2_enable_r[c]),
-      .i_thr_floor  (s2_thr_floor_r),
-      .o_hit        (hit[c]),
-      .i_blk_seen   (s3_seen_r),
-      .i_blk_first  (s3_vec_r.first),
-      .i_blk_load   (s3_load_r),
-      .i_blk_usable (cfg4.ch_en[c] && !s3_short_r),
-      .i_blk_det    (s3_det_r[c]),
-      .i_blk_hold   (s3_hold_r),
-      .i_blk_shift  (cfg4.level_shift),
-      .i_blk_seq    (s3_seq_r),
-      .o_level      (o_level[c])
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (i_vec.valid),
+      .i_seen      (seen1),
+      .i_sample    (i_data[c*RIM_SMP_W+:RIM_SMP_W]),
+      .i_load_init (load_init),
+      .i_level_init(cfg1.level_init),
+      .i_seq       (seq_r),
+      .i_since_ok  (since_ok),
+      .i_thr_mult  (cfg1.thr_mult),
+      .i_short     (s1_short_r),
+      .i_diff2     (s1_diff2_r),
+      .i_clip_level(s1_clip_level_r),
+      .i_enable    (s2_enable_r[c]),
+      .i_thr_floor (s2_thr_floor_r),
+      .o_hit       (hit[c]),
+      .i_blk_seen  (s3_seen_r),
+      .i_blk_first (s3_vec_r.first),
+      .i_blk_load  (s3_load_r),
+      .i_blk_usable(cfg4.ch_en[c] && !s3_short_r),
+      .i_blk_det   (s3_det_r[c]),
+      .i_blk_hold  (s3_hold_r),
+      .i_blk_shift (cfg4.level_shift),
+      .i_blk_seq   (s3_seq_r),
+      .o_level     (o_level[c])
     );
   end
 
@@ -279,23 +279,27 @@ module fw_rim_detect
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // verilog_format: off
-  a_latency : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n [*RIM_DET_LAT+1] |-> (o_vec == $past(i_vec, RIM_DET_LAT)))
+  // Clock and reset of the checks
+  default disable iff (!i_rst_n);
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  a_latency :
+  assert property (i_rst_n [* RIM_DET_LAT + 1] |-> (o_vec == $past(i_vec, RIM_DET_LAT)))
   else $error("fw_rim_detect: vector out of its detection latency");
 
-  a_det_seen : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_det != '0) |-> o_vec.valid && seen_mode(i_active[o_vec.sel].mode))
+  a_det_seen :
+  assert property ((o_det != '0) |-> o_vec.valid && seen_mode(i_active[o_vec.sel].mode))
   else $error("fw_rim_detect: detection on a vector that is not seen");
 
-  a_det_enabled : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_det & ~i_active[o_vec.sel].ch_en[NUM_RX-1:0]) == '0)
+  a_det_enabled :
+  assert property ((o_det & ~i_active[o_vec.sel].ch_en[NUM_RX-1:0]) == '0)
   else $error("fw_rim_detect: detection on a disabled channel");
 
-  a_first_seen_loads : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    seen1 && !seen_any_r |-> i_vec.first && load_init)
+  a_first_seen_loads :
+  assert property (seen1 && !seen_any_r |-> i_vec.first && load_init)
   else $error("fw_rim_detect: first seen vector after reset is not a chirp start");
-  // verilog_format: on
 `endif
 
 endmodule

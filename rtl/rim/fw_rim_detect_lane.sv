@@ -7,67 +7,60 @@ module fw_rim_detect_lane
 #(
   parameter int SEQ_W = 4
 ) (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
-
+  input  logic                   i_clk,
+  input  logic                   i_rst_n,
   // Level select and difference, stage 1
-  input  logic                      i_valid,
-  input  logic                      i_seen,
-  input  logic [RIM_SMP_W-1:0]      i_sample,
-  input  logic                      i_load_init,
-  input  logic [RIM_LEVEL_W-1:0]    i_level_init,
-  input  logic [SEQ_W-1:0]          i_seq,
-  input  logic                      i_since_ok,
-  input  logic [RIM_MULT_W-1:0]     i_thr_mult,
-
+  input  logic                   i_valid,
+  input  logic                   i_seen,
+  input  logic [  RIM_SMP_W-1:0] i_sample,
+  input  logic                   i_load_init,
+  input  logic [RIM_LEVEL_W-1:0] i_level_init,
+  input  logic [      SEQ_W-1:0] i_seq,
+  input  logic                   i_since_ok,
+  input  logic [ RIM_MULT_W-1:0] i_thr_mult,
   // Magnitude and threshold, stage 2
-  input  logic                      i_short,
-  input  logic                      i_diff2,
-  input  logic [RIM_CLIP_W-1:0]     i_clip_level,
-
+  input  logic                   i_short,
+  input  logic                   i_diff2,
+  input  logic [ RIM_CLIP_W-1:0] i_clip_level,
   // Hit, stage 3
-  input  logic                      i_enable,
-  input  logic [RIM_LEVEL_W-1:0]    i_thr_floor,
-  output logic                      o_hit,
-
+  input  logic                   i_enable,
+  input  logic [RIM_LEVEL_W-1:0] i_thr_floor,
+  output logic                   o_hit,
   // Clean test, stage 4
-  input  logic                      i_blk_seen,
-  input  logic                      i_blk_first,
-  input  logic                      i_blk_load,
-  input  logic                      i_blk_usable,
-  input  logic                      i_blk_det,
-  input  logic [RIM_HOLD_W-1:0]     i_blk_hold,
-  input  logic [RIM_SHIFT_W-1:0]    i_blk_shift,
-  input  logic [SEQ_W-1:0]          i_blk_seq,
-
-  output logic [RIM_LEVEL_W-1:0]    o_level
+  input  logic                   i_blk_seen,
+  input  logic                   i_blk_first,
+  input  logic                   i_blk_load,
+  input  logic                   i_blk_usable,
+  input  logic                   i_blk_det,
+  input  logic [ RIM_HOLD_W-1:0] i_blk_hold,
+  input  logic [RIM_SHIFT_W-1:0] i_blk_shift,
+  input  logic [      SEQ_W-1:0] i_blk_seq,
+  output logic [RIM_LEVEL_W-1:0] o_level
 );
 
   // ==========================================================================
   // Types and constants
   // ==========================================================================
 
-  localparam int DIFF_W   = RIM_H_W;
-  localparam int PROD_W   = RIM_LEVEL_W + RIM_MULT_W;
-  localparam int RUN_W    = RIM_HOLD_W + 1;
-  localparam int COUNT_W  = RIM_SHIFT_MAX;
-  localparam int LOW_W    = RIM_SUM_W / 2;
-  localparam int HIGH_W   = RIM_SUM_W - LOW_W;
+  localparam int DIFF_W = RIM_H_W;
+  localparam int PROD_W = RIM_LEVEL_W + RIM_MULT_W;
+  localparam int RUN_W = RIM_HOLD_W + 1;
+  localparam int COUNT_W = RIM_SHIFT_MAX;
+  localparam int LOW_W = RIM_SUM_W / 2;
+  localparam int HIGH_W = RIM_SUM_W - LOW_W;
 
   // A run of 2^HOLD_W vectors is longer than any hold-off, so the run
   // counter stops there and that value also stands for a chirp without
   // detection
-  localparam logic [RUN_W-1:0]   RUN_NONE = {1'b1, {RIM_HOLD_W{1'b0}}};
+  localparam logic [RUN_W-1:0] RUN_NONE = {1'b1, {RIM_HOLD_W{1'b0}}};
 
-  localparam logic [SEQ_W-1:0]   LAG_SEQ  = SEQ_W'(RIM_LAG);
+  localparam logic [SEQ_W-1:0] LAG_SEQ = SEQ_W'(RIM_LAG);
 
   localparam logic [RIM_STARVE_W-1:0] STARVE_LAST = RIM_STARVE_W'(RIM_STARVE - 1);
-  localparam logic [RIM_LEVEL_W-1:0]  LEVEL_MAX   = '1;
+  localparam logic [RIM_LEVEL_W-1:0] LEVEL_MAX = '1;
 
   // Carry-save add of three words
-  function automatic logic [2*PROD_W-1:0] compress(input logic [PROD_W-1:0] a,
-                                                    input logic [PROD_W-1:0] b,
-                                                    input logic [PROD_W-1:0] c);
+  function automatic logic [2*PROD_W-1:0] compress(input logic [PROD_W-1:0] a, b, c);
     logic [PROD_W-1:0] sum;
     logic [PROD_W-1:0] carry;
     sum   = a ^ b ^ c;
@@ -79,48 +72,48 @@ module fw_rim_detect_lane
   // Signals
   // ==========================================================================
 
-  logic [RIM_SMP_W-1:0]    prev1_r;
-  logic [RIM_SMP_W-1:0]    prev2_r;
-  logic [DIFF_W-1:0]       sample_ext;
-  logic [DIFF_W-1:0]       prev1_ext;
-  logic [DIFF_W-1:0]       prev2_ext;
-  logic [DIFF_W-1:0]       diff1;
-  logic [DIFF_W-1:0]       diff2;
-  logic [RIM_SMP_W-1:0]    sample_abs;
+  logic [   RIM_SMP_W-1:0] prev1_r;
+  logic [   RIM_SMP_W-1:0] prev2_r;
+  logic [      DIFF_W-1:0] sample_ext;
+  logic [      DIFF_W-1:0] prev1_ext;
+  logic [      DIFF_W-1:0] prev2_ext;
+  logic [      DIFF_W-1:0] diff1;
+  logic [      DIFF_W-1:0] diff2;
+  logic [   RIM_SMP_W-1:0] sample_abs;
 
   logic                    pending_r;
-  logic [RIM_LEVEL_W-1:0]  pending_level_r;
-  logic [SEQ_W-1:0]        pending_seq_r;
+  logic [ RIM_LEVEL_W-1:0] pending_level_r;
+  logic [       SEQ_W-1:0] pending_seq_r;
   logic                    pending_match;
   logic                    pending_due;
   logic                    pending_take;
-  logic [RIM_LEVEL_W-1:0]  level;
-  logic [RIM_LEVEL_W-1:0]  level_r;
-  logic [RIM_LEVEL_W-1:0]  factor;
-  logic [PROD_W-1:0]       prod_sum;
-  logic [PROD_W-1:0]       prod_carry;
+  logic [ RIM_LEVEL_W-1:0] level;
+  logic [ RIM_LEVEL_W-1:0] level_r;
+  logic [ RIM_LEVEL_W-1:0] factor;
+  logic [      PROD_W-1:0] prod_sum;
+  logic [      PROD_W-1:0] prod_carry;
 
-  logic [DIFF_W-1:0]       s1_diff1_r;
-  logic [DIFF_W-1:0]       s1_diff2_r;
-  logic [RIM_SMP_W-1:0]    s1_abs_r;
-  logic [PROD_W-1:0]       s1_prod_sum_r;
-  logic [PROD_W-1:0]       s1_prod_carry_r;
+  logic [      DIFF_W-1:0] s1_diff1_r;
+  logic [      DIFF_W-1:0] s1_diff2_r;
+  logic [   RIM_SMP_W-1:0] s1_abs_r;
+  logic [      PROD_W-1:0] s1_prod_sum_r;
+  logic [      PROD_W-1:0] s1_prod_carry_r;
 
-  logic [DIFF_W-1:0]       diff;
-  logic [RIM_H_W-1:0]      magnitude;
-  logic [PROD_W-1:0]       product;
+  logic [      DIFF_W-1:0] diff;
+  logic [     RIM_H_W-1:0] magnitude;
+  logic [      PROD_W-1:0] product;
 
-  logic [RIM_H_W-1:0]      s2_h_r;
+  logic [     RIM_H_W-1:0] s2_h_r;
   logic                    s2_clip_r;
-  logic [RIM_THR_W-1:0]    s2_thr_r;
+  logic [   RIM_THR_W-1:0] s2_thr_r;
 
   logic                    above_level;
   logic                    above_floor;
 
-  logic [RIM_H_W-1:0]      s3_h_r;
+  logic [     RIM_H_W-1:0] s3_h_r;
 
-  logic [RUN_W-1:0]        run_r;
-  logic [RUN_W-1:0]        run_now;
+  logic [       RUN_W-1:0] run_r;
+  logic [       RUN_W-1:0] run_now;
   logic                    clean;
   logic                    counted;
 
@@ -128,35 +121,35 @@ module fw_rim_detect_lane
   logic                    s4_restart_r;
   logic                    s4_counted_r;
   logic                    s4_load_r;
-  logic [RIM_H_W-1:0]      s4_h_r;
-  logic [RIM_SHIFT_W-1:0]  s4_shift_r;
-  logic [SEQ_W-1:0]        s4_seq_r;
+  logic [     RIM_H_W-1:0] s4_h_r;
+  logic [ RIM_SHIFT_W-1:0] s4_shift_r;
+  logic [       SEQ_W-1:0] s4_seq_r;
 
-  logic [LOW_W-1:0]        add_low;
-  logic [HIGH_W-1:0]       add_high;
-  logic [LOW_W:0]          low_sum;
-  logic [HIGH_W-1:0]       high_sum;
-  logic [COUNT_W-1:0]      count_last;
+  logic [       LOW_W-1:0] add_low;
+  logic [      HIGH_W-1:0] add_high;
+  logic [         LOW_W:0] low_sum;
+  logic [      HIGH_W-1:0] high_sum;
+  logic [     COUNT_W-1:0] count_last;
   logic                    complete;
   logic                    starve;
   logic [RIM_STARVE_W-1:0] starve_r;
 
-  logic [LOW_W-1:0]        sum_low_r;
+  logic [       LOW_W-1:0] sum_low_r;
   logic                    sum_carry_r;
-  logic [HIGH_W-1:0]       sum_high_r;
-  logic [COUNT_W-1:0]      count_r;
+  logic [      HIGH_W-1:0] sum_high_r;
+  logic [     COUNT_W-1:0] count_r;
 
   logic                    done_r;
-  logic [LOW_W-1:0]        done_low_r;
+  logic [       LOW_W-1:0] done_low_r;
   logic                    done_carry_r;
-  logic [HIGH_W-1:0]       done_high_r;
-  logic [RIM_SHIFT_W-1:0]  done_shift_r;
-  logic [SEQ_W-1:0]        done_seq_r;
+  logic [      HIGH_W-1:0] done_high_r;
+  logic [ RIM_SHIFT_W-1:0] done_shift_r;
+  logic [       SEQ_W-1:0] done_seq_r;
   logic                    done_max_r;
 
-  logic [RIM_SUM_W-1:0]    block_sum;
-  logic [RIM_SUM_W-1:0]    block_mean;
-  logic [RIM_LEVEL_W-1:0]  block_result;
+  logic [   RIM_SUM_W-1:0] block_sum;
+  logic [   RIM_SUM_W-1:0] block_mean;
+  logic [ RIM_LEVEL_W-1:0] block_result;
   logic                    unused_ok;
 
   // ==========================================================================
@@ -219,10 +212,10 @@ module fw_rim_detect_lane
   // level loads of a chirp start to keep the settings select off its path.
   // That is exact, because the first vector of a chirp has h = 0 and its
   // threshold is never used.
-  assign factor = pending_take ? pending_level_r : level_r;
+  assign factor  = pending_take ? pending_level_r : level_r;
 
   always_comb begin
-    logic [PROD_W-1:0] rows [RIM_MULT_W];
+    logic [PROD_W-1:0] rows   [RIM_MULT_W];
     logic [PROD_W-1:0] sum1;
     logic [PROD_W-1:0] carry1;
     logic [PROD_W-1:0] sum2;
@@ -236,11 +229,11 @@ module fw_rim_detect_lane
     for (int i = 0; i < RIM_MULT_W; i++) begin
       rows[i] = i_thr_mult[i] ? (PROD_W'(factor) << i) : '0;
     end
-    {sum1, carry1} = compress(rows[0], rows[1], rows[2]);
-    {sum2, carry2} = compress(rows[3], rows[4], rows[5]);
-    {sum3, carry3} = compress(sum1, carry1, sum2);
-    {sum4, carry4} = compress(carry2, rows[6], rows[7]);
-    {sum5, carry5} = compress(sum3, carry3, sum4);
+    {sum1, carry1}         = compress(rows[0], rows[1], rows[2]);
+    {sum2, carry2}         = compress(rows[3], rows[4], rows[5]);
+    {sum3, carry3}         = compress(sum1, carry1, sum2);
+    {sum4, carry4}         = compress(carry2, rows[6], rows[7]);
+    {sum5, carry5}         = compress(sum3, carry3, sum4);
     {prod_sum, prod_carry} = compress(sum5, carry5, carry4);
   end
 
@@ -268,8 +261,7 @@ module fw_rim_detect_lane
   // ==========================================================================
 
   // h > max(floor, thr) is taken as two compares side by side
-  assign above_level = (s2_thr_r[RIM_THR_W-1:RIM_H_W] == '0) &&
-                       (s2_h_r > s2_thr_r[RIM_H_W-1:0]);
+  assign above_level = (s2_thr_r[RIM_THR_W-1:RIM_H_W] == '0) && (s2_h_r > s2_thr_r[RIM_H_W-1:0]);
   assign above_floor = s2_h_r > i_thr_floor;
   assign o_hit       = i_enable && ((above_level && above_floor) || s2_clip_r);
 
@@ -282,8 +274,7 @@ module fw_rim_detect_lane
   // ==========================================================================
 
   assign run_now = i_blk_first ? RUN_NONE : run_r;
-  assign clean   = i_blk_seen && i_blk_usable && !i_blk_det &&
-                   (run_now > RUN_W'(i_blk_hold));
+  assign clean   = i_blk_seen && i_blk_usable && !i_blk_det && (run_now > RUN_W'(i_blk_hold));
   assign counted = i_blk_seen && i_blk_usable;
 
   always_ff @(posedge i_clk) begin
@@ -390,8 +381,8 @@ module fw_rim_detect_lane
   // Stage 6: block result
   // ==========================================================================
 
-  assign block_sum  = {done_high_r + HIGH_W'(done_carry_r), done_low_r};
-  assign block_mean = block_sum >> done_shift_r;
+  assign block_sum    = {done_high_r + HIGH_W'(done_carry_r), done_low_r};
+  assign block_mean   = block_sum >> done_shift_r;
 
   assign block_result = done_max_r ? LEVEL_MAX : block_mean[RIM_LEVEL_W-1:0];
 
@@ -407,7 +398,7 @@ module fw_rim_detect_lane
       pending_level_r <= block_result;
       pending_seq_r   <= done_seq_r + LAG_SEQ;
     end else if (i_load_init || pending_due) begin
-      pending_r       <= 1'b0;
+      pending_r <= 1'b0;
     end
   end
 
@@ -419,40 +410,45 @@ module fw_rim_detect_lane
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // verilog_format: off
-  a_one_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    done_r |-> !pending_r)
+  // Clock and reset of the checks
+  default disable iff (!i_rst_n);
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  a_one_pending :
+  assert property (done_r |-> !pending_r)
   else $error("fw_rim_detect_lane: block result made while another is pending");
 
-  a_lag_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    done_r |-> (SEQ_W'(i_seq - done_seq_r) < LAG_SEQ))
+  a_lag_room :
+  assert property (done_r |-> (SEQ_W'(i_seq - done_seq_r) < LAG_SEQ))
   else $error("fw_rim_detect_lane: block result made after its first user");
 
-  a_mean_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    done_r |-> (block_mean[RIM_SUM_W-1:RIM_LEVEL_W] == '0))
+  a_mean_range :
+  assert property (done_r |-> (block_mean[RIM_SUM_W-1:RIM_LEVEL_W] == '0))
   else $error("fw_rim_detect_lane: block result wider than a level");
 
-  a_count_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s4_clean_r |-> (count_r <= count_last))
+  a_count_range :
+  assert property (s4_clean_r |-> (count_r <= count_last))
   else $error("fw_rim_detect_lane: block count past its block size");
 
-  a_shift_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_shift_range :
+  assert property (
     s4_clean_r |-> (s4_shift_r >= RIM_SHIFT_W'(RIM_SHIFT_MIN)) &&
                    (s4_shift_r <= RIM_SHIFT_W'(RIM_SHIFT_MAX)))
   else $error("fw_rim_detect_lane: LEVEL_SHIFT outside its range");
 
-  a_starve_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    starve_r <= STARVE_LAST)
+  a_starve_range :
+  assert property (starve_r <= STARVE_LAST)
   else $error("fw_rim_detect_lane: starve count past STARVE");
 
-  a_starve_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    done_r && done_max_r |=> pending_r && (pending_level_r == LEVEL_MAX))
+  a_starve_pending :
+  assert property (done_r && done_max_r |=> pending_r && (pending_level_r == LEVEL_MAX))
   else $error("fw_rim_detect_lane: starved channel without its pending result");
 
-  a_load_uncounted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s4_load_r |-> !s4_counted_r && s4_restart_r)
+  a_load_uncounted :
+  assert property (s4_load_r |-> !s4_counted_r && s4_restart_r)
   else $error("fw_rim_detect_lane: level load on a counted vector");
-  // verilog_format: on
 `endif
 
 endmodule

@@ -8,21 +8,21 @@ module fw_rim_in
   parameter int NUM_RX    = RIM_MAX_RX,
   parameter int APPLY_GAP = RIM_APPLY_GAP
 ) (
-  input  logic                        i_clk,
-  input  logic                        i_rst_n,
-  input  logic                        i_smp_valid,
-  input  logic                        i_smp_first,
-  input  logic                        i_smp_last,
-  input  logic [NUM_RX*RIM_SMP_W-1:0] i_smp_data,
-  input  rim_settings_t               i_shadow,
-  input  logic                        i_pending,
-  output logic                        o_take,
-  output rim_settings_t [1:0]         o_active,
-  output rim_vec_t                    o_vec,
-  output logic [NUM_RX*RIM_SMP_W-1:0] o_data,
-  output rim_tag_events_t             o_tag_events,
-  output logic                        o_open,
-  output rim_mode_e                   o_mode
+  input  logic                                   i_clk,
+  input  logic                                   i_rst_n,
+  input  logic                                   i_smp_valid,
+  input  logic                                   i_smp_first,
+  input  logic                                   i_smp_last,
+  input  logic            [NUM_RX*RIM_SMP_W-1:0] i_smp_data,
+  input  rim_settings_t                          i_shadow,
+  input  logic                                   i_pending,
+  output logic                                   o_take,
+  output rim_settings_t   [                 1:0] o_active,
+  output rim_vec_t                               o_vec,
+  output logic            [NUM_RX*RIM_SMP_W-1:0] o_data,
+  output rim_tag_events_t                        o_tag_events,
+  output logic                                   o_open,
+  output rim_mode_e                              o_mode
 );
 
   // ==========================================================================
@@ -41,26 +41,26 @@ module fw_rim_in
   // Signals
   // ==========================================================================
 
-  logic                  in_valid_r;
-  logic                  in_first_r;
-  logic                  in_last_r;
-  logic [DATA_W-1:0]     in_data_r;
+  logic                            in_valid_r;
+  logic                            in_first_r;
+  logic                            in_last_r;
+  logic            [   DATA_W-1:0] in_data_r;
 
-  logic                  open_r;
-  logic [RIM_IDX_W-1:0]  wr_ptr_r;
-  logic [GAP_W-1:0]      gap_r;
-  logic                  sel_r;
-  rim_settings_t [1:0]   active_r;
+  logic                            open_r;
+  logic            [RIM_IDX_W-1:0] wr_ptr_r;
+  logic            [    GAP_W-1:0] gap_r;
+  logic                            sel_r;
+  rim_settings_t   [          1:0] active_r;
 
-  logic                  accept;
-  logic                  stray;
-  logic                  early_first;
-  logic                  take;
-  logic                  sel_new;
+  logic                            accept;
+  logic                            stray;
+  logic                            early_first;
+  logic                            take;
+  logic                            sel_new;
 
-  rim_vec_t              vec_r;
-  logic [DATA_W-1:0]     data_r;
-  rim_tag_events_t       tag_events_r;
+  rim_vec_t                        vec_r;
+  logic            [   DATA_W-1:0] data_r;
+  rim_tag_events_t                 tag_events_r;
 
   // ==========================================================================
   // Input registers
@@ -174,41 +174,50 @@ module fw_rim_in
     end
   end
 
-  // verilog_format: off
-  a_take_on_first : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take |-> accept && in_first_r && i_pending)
+  logic [RIM_IDX_W-1:0] wr_ptr_next;
+
+  assign wr_ptr_next = wr_ptr_r + RIM_IDX_W'(1);
+
+  // Clock and reset of the checks
+  default disable iff (!i_rst_n);
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  a_take_on_first :
+  assert property (take |-> accept && in_first_r && i_pending)
   else $error("fw_rim_in: settings change taken off a chirp start");
 
-  a_take_gap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take |=> !take [*APPLY_GAP-1])
+  a_take_gap :
+  assert property (take |=> !take [* APPLY_GAP - 1])
   else $error("fw_rim_in: two settings changes closer than APPLY_GAP cycles");
 
   // The reset edge itself loads the copies, so it starts no attempt
-  a_sel_steady : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && !take |=> $stable(sel_r) && $stable(active_r))
+  a_sel_steady :
+  assert property (i_rst_n && !take |=> $stable(sel_r) && $stable(active_r))
   else $error("fw_rim_in: settings copy changed without a take");
 
-  a_vec_idle_zero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_vec_idle_zero :
+  assert property (
     !o_vec.valid |-> !o_vec.first && !o_vec.last && !o_vec.err_close && !o_vec.sel
                      && (o_vec.idx == '0))
   else $error("fw_rim_in: vector fields set without valid");
 
-  a_err_close_first : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_vec.err_close |-> o_vec.valid && o_vec.first)
+  a_err_close_first :
+  assert property (o_vec.err_close |-> o_vec.valid && o_vec.first)
   else $error("fw_rim_in: chirp closed by a vector that is not a first");
 
-  a_slot_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept |=> (o_vec.idx == $past(wr_ptr_r)) && (wr_ptr_r == $past(wr_ptr_r) + RIM_IDX_W'(1)))
+  a_slot_order :
+  assert property (accept |=> (o_vec.idx == $past(wr_ptr_r)) && (wr_ptr_r == $past(wr_ptr_next)))
   else $error("fw_rim_in: store slot out of order");
 
-  a_one_tag_event : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_tag_events.stray && o_tag_events.early_first))
+  a_one_tag_event :
+  assert property (!(o_tag_events.stray && o_tag_events.early_first))
   else $error("fw_rim_in: two tag errors on one vector");
 
-  a_stray_dropped : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tag_events.stray |-> !o_vec.valid)
+  a_stray_dropped :
+  assert property (o_tag_events.stray |-> !o_vec.valid)
   else $error("fw_rim_in: stray vector accepted");
-  // verilog_format: on
 `endif
 
 endmodule

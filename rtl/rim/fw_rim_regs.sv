@@ -7,47 +7,46 @@ module fw_rim_regs
 #(
   parameter int NUM_RX = RIM_MAX_RX
 ) (
-  input  logic                              i_clk,
-  input  logic                              i_rst_n,
-
+  input  logic                      i_clk,
+  input  logic                      i_rst_n,
   // APB4 slave
-  input  logic                              i_psel,
-  input  logic                              i_penable,
-  input  logic                              i_pwrite,
-  input  logic [RIM_APB_ADDR_W-1:0]         i_paddr,
-  input  logic [RIM_APB_DATA_W-1:0]         i_pwdata,
-  input  logic [3:0]                        i_pstrb,
-  input  logic [2:0]                        i_pprot,
-  output logic [RIM_APB_DATA_W-1:0]         o_prdata,
-  output logic                              o_pready,
-  output logic                              o_pslverr,
-  output logic                              o_irq,
+  input  logic                      i_psel,
+  input  logic                      i_penable,
+  input  logic                      i_pwrite,
+  input  logic [RIM_APB_ADDR_W-1:0] i_paddr,
+  input  logic [RIM_APB_DATA_W-1:0] i_pwdata,
+  input  logic [               3:0] i_pstrb,
+  input  logic [               2:0] i_pprot,
+  output logic [RIM_APB_DATA_W-1:0] o_prdata,
+  output logic                      o_pready,
+  output logic                      o_pslverr,
+  output logic                      o_irq,
 
   // Settings
-  output rim_settings_t                     o_shadow,
-  output logic                              o_pending,
-  input  logic                              i_take,
+  output rim_settings_t o_shadow,
+  output logic          o_pending,
+  input  logic          i_take,
 
   // Events
-  input  rim_tag_events_t                   i_tag_events,
-  input  logic                              i_rpt_valid,
-  input  logic [RIM_RPT_W-1:0]              i_rpt_masked,
-  input  logic [RIM_RPT_W-1:0]              i_rpt_bursts,
-  input  logic                              i_rpt_heavy,
-  input  logic                              i_rpt_tag_error,
+  input rim_tag_events_t                 i_tag_events,
+  input logic                            i_rpt_valid,
+  input logic            [RIM_RPT_W-1:0] i_rpt_masked,
+  input logic            [RIM_RPT_W-1:0] i_rpt_bursts,
+  input logic                            i_rpt_heavy,
+  input logic                            i_rpt_tag_error,
 
   // Block status
-  input  logic                              i_open,
-  input  logic                              i_busy,
-  input  rim_mode_e                         i_mode,
-  input  logic [NUM_RX-1:0][RIM_LEVEL_W-1:0] i_level
+  input logic                                    i_open,
+  input logic                                    i_busy,
+  input rim_mode_e                               i_mode,
+  input logic      [NUM_RX-1:0][RIM_LEVEL_W-1:0] i_level
 );
 
   // ==========================================================================
   // Types and constants
   // ==========================================================================
 
-  localparam int SEL_W   = 5;
+  localparam int SEL_W = 5;
   localparam int STATE_W = 2;
 
   typedef enum logic [SEL_W-1:0] {
@@ -84,25 +83,23 @@ module fw_rim_regs
 
   // Counters in address order from CHIRP_COUNT
   localparam int NUM_COUNTERS = 6;
-  localparam int CNT_CHIRP    = 0;
-  localparam int CNT_INTF     = 1;
-  localparam int CNT_HEAVY    = 2;
-  localparam int CNT_BURST    = 3;
-  localparam int CNT_MASKED   = 4;
-  localparam int CNT_TAG      = 5;
-  localparam int HIGH_W       = RIM_COUNT_W - RIM_RPT_W;
+  localparam int CNT_CHIRP = 0;
+  localparam int CNT_INTF = 1;
+  localparam int CNT_HEAVY = 2;
+  localparam int CNT_BURST = 3;
+  localparam int CNT_MASKED = 4;
+  localparam int CNT_TAG = 5;
+  localparam int HIGH_W = RIM_COUNT_W - RIM_RPT_W;
 
-  // verilog_format: off
-  localparam int                        WORD_W       = 3;
-  localparam int                        LEVEL_IDX_W  = $clog2(RIM_MAX_RX);
-  localparam int                        DIFF_ORDER_W = RIM_DETECT_ORDER_W;
-  localparam int                        REG_WAIT     = 2;
-  localparam int                        LEVEL_BYTES  = 4 * RIM_MAX_RX;
-  localparam logic [RIM_APB_DATA_W-1:0] ID_WORD      = {RIM_ID_MAGIC, RIM_ID_MAJOR, RIM_ID_MINOR};
-  localparam logic [RIM_APB_DATA_W-1:0] BUILD_WORD   = RIM_APB_DATA_W'(NUM_RX);
-  localparam logic [3:0]                FULL_STROBE  = 4'hF;
-  localparam logic [RIM_APB_ADDR_W-1:0] LEVEL_END    = RIM_REG_LEVEL + RIM_APB_ADDR_W'(LEVEL_BYTES);
-  // verilog_format: on
+  localparam int WORD_W = 3;
+  localparam int LEVEL_IDX_W = $clog2(RIM_MAX_RX);
+  localparam int DIFF_ORDER_W = RIM_DETECT_ORDER_W;
+  localparam int REG_WAIT = 2;
+  localparam int LEVEL_BYTES = 4 * RIM_MAX_RX;
+  localparam logic [RIM_APB_DATA_W-1:0] ID_WORD = {RIM_ID_MAGIC, RIM_ID_MAJOR, RIM_ID_MINOR};
+  localparam logic [RIM_APB_DATA_W-1:0] BUILD_WORD = RIM_APB_DATA_W'(NUM_RX);
+  localparam logic [3:0] FULL_STROBE = 4'hF;
+  localparam logic [RIM_APB_ADDR_W-1:0] LEVEL_END = RIM_REG_LEVEL + RIM_APB_ADDR_W'(LEVEL_BYTES);
 
   // ==========================================================================
   // Address decode (setup cycle)
@@ -112,9 +109,10 @@ module fw_rim_regs
   logic                    decode_read_only;
   logic                    decode_settings;
   logic                    decode_bad_value;
+  logic                    decode_refused;
   logic [DIFF_ORDER_W-1:0] decode_order;
-  logic [RIM_SHIFT_W-1:0]  decode_shift;
-  logic [RIM_TAPER_W-1:0]  decode_taper;
+  logic [ RIM_SHIFT_W-1:0] decode_shift;
+  logic [ RIM_TAPER_W-1:0] decode_taper;
 
   always_comb begin
     decode_sel = SEL_NONE;
@@ -146,7 +144,7 @@ module fw_rim_regs
           RIM_REG_RPT_MASKED:  decode_sel = SEL_RPT_MASKED;
           RIM_REG_RPT_BURSTS:  decode_sel = SEL_RPT_BURSTS;
           RIM_REG_RPT_FLAGS:   decode_sel = SEL_RPT_FLAGS;
-          default: ;
+          default:             ;
         endcase
       end
     end
@@ -156,8 +154,7 @@ module fw_rim_regs
     decode_read_only = 1'b0;
     decode_settings  = 1'b0;
     case (decode_sel)
-      SEL_ID, SEL_BUILD, SEL_STATUS, SEL_RPT_MASKED, SEL_RPT_BURSTS, SEL_RPT_FLAGS,
-      SEL_LEVEL: begin
+      SEL_ID, SEL_BUILD, SEL_STATUS, SEL_RPT_MASKED, SEL_RPT_BURSTS, SEL_RPT_FLAGS, SEL_LEVEL: begin
         decode_read_only = 1'b1;
       end
       SEL_MODE, SEL_CH_EN, SEL_DETECT, SEL_LEVEL_CTRL, SEL_LEVEL_INIT, SEL_THR_MULT,
@@ -196,13 +193,16 @@ module fw_rim_regs
     endcase
   end
 
+  // A write there is refused: read-only register, bad value or partial strobe
+  assign decode_refused = decode_read_only || decode_bad_value || (i_pstrb != FULL_STROBE);
+
   // ==========================================================================
   // APB transfer control
   // ==========================================================================
 
   apb_state_e                      state_r;
   sel_e                            sel_r;
-  logic       [WORD_W-1:0]         word_r;
+  logic       [        WORD_W-1:0] word_r;
   logic                            write_r;
   logic                            fixed_error_r;
   logic                            settings_guard_r;
@@ -239,9 +239,7 @@ module fw_rim_regs
             sel_r            <= decode_sel;
             word_r           <= i_paddr[RIM_APB_WORD_LSB+:WORD_W];
             write_r          <= i_pwrite;
-            fixed_error_r    <= (decode_sel == SEL_NONE)
-                             || (i_pwrite && (decode_read_only || decode_bad_value
-                                              || (i_pstrb != FULL_STROBE)));
+            fixed_error_r    <= (decode_sel == SEL_NONE) || (i_pwrite && decode_refused);
             settings_guard_r <= i_pwrite && decode_settings;
           end
         end
@@ -335,7 +333,7 @@ module fw_rim_regs
           shadow_r.gap   <= i_pwdata[RIM_MASK_GAP_LSB+:RIM_GAP_W];
         end
         SEL_HEAVY_LIMIT: shadow_r.heavy_limit <= i_pwdata[RIM_RPT_W-1:0];
-        default: ;
+        default:         ;
       endcase
     end
   end
@@ -399,6 +397,8 @@ module fw_rim_regs
   logic [RIM_NUM_IRQ-1:0] irq_en_r;
   logic [RIM_NUM_IRQ-1:0] irq_en_nxt;
   logic [RIM_NUM_IRQ-1:0] irq_clear;
+  logic                   irq_status_write;
+  logic                   irq_en_write;
   logic                   irq_r;
 
   always_comb begin
@@ -409,11 +409,11 @@ module fw_rim_regs
   end
 
   // An event in the clear cycle sets its bit again
-  assign irq_clear      = (reg_write && (sel_r == SEL_IRQ_STATUS))
-                        ? i_pwdata[RIM_NUM_IRQ-1:0] : '0;
-  assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_events;
-  assign irq_en_nxt     = (reg_write && (sel_r == SEL_IRQ_EN))
-                        ? i_pwdata[RIM_NUM_IRQ-1:0] : irq_en_r;
+  assign irq_status_write = reg_write && (sel_r == SEL_IRQ_STATUS);
+  assign irq_en_write     = reg_write && (sel_r == SEL_IRQ_EN);
+  assign irq_clear        = irq_status_write ? i_pwdata[RIM_NUM_IRQ-1:0] : '0;
+  assign irq_status_nxt   = (irq_status_r & ~irq_clear) | irq_events;
+  assign irq_en_nxt       = irq_en_write ? i_pwdata[RIM_NUM_IRQ-1:0] : irq_en_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -433,8 +433,8 @@ module fw_rim_regs
   // Event counters
   // ==========================================================================
 
-  logic [RIM_RPT_W-1:0]   count_add [NUM_COUNTERS];
-  logic [RIM_COUNT_W-1:0] count_r   [NUM_COUNTERS];
+  logic [  RIM_RPT_W-1:0] count_add[NUM_COUNTERS];
+  logic [RIM_COUNT_W-1:0] count_r  [NUM_COUNTERS];
 
   // The report fields are zero without their strobe, so the two sums take
   // them ungated to keep the strobe's fanout off the adders. A stray vector
@@ -460,7 +460,7 @@ module fw_rim_regs
 
     if ((c == CNT_BURST) || (c == CNT_MASKED)) begin : g_sum
       logic [RIM_RPT_W:0] low_sum;
-      logic [HIGH_W-1:0]  high_inc;
+      logic [ HIGH_W-1:0] high_inc;
       logic               high_full;
 
       assign low_sum   = {1'b0, count_r[c][RIM_RPT_W-1:0]} + {1'b0, count_add[c]};
@@ -505,37 +505,39 @@ module fw_rim_regs
   logic [RIM_APB_DATA_W-1:0] rpt_flags_word;
   logic [RIM_APB_DATA_W-1:0] count_word;
   logic [RIM_APB_DATA_W-1:0] level_word;
+  logic [  DIFF_ORDER_W-1:0] shadow_order;
+
+  assign shadow_order = shadow_r.diff2 ? DIFF_ORDER_W'(2) : DIFF_ORDER_W'(1);
 
   always_comb begin
-    status_word                                  = '0;
-    status_word[RIM_STATUS_PENDING]              = pending_r;
-    status_word[RIM_STATUS_OPEN]                 = i_open;
-    status_word[RIM_STATUS_BUSY]                 = i_busy;
-    status_word[RIM_STATUS_MODE_LSB+:RIM_MODE_W] = i_mode;
+    status_word                                       = '0;
+    status_word[RIM_STATUS_PENDING]                   = pending_r;
+    status_word[RIM_STATUS_OPEN]                      = i_open;
+    status_word[RIM_STATUS_BUSY]                      = i_busy;
+    status_word[RIM_STATUS_MODE_LSB+:RIM_MODE_W]      = i_mode;
 
-    detect_word                                        = '0;
-    detect_word[RIM_DETECT_JOINT]                      = shadow_r.joint;
-    detect_word[RIM_DETECT_VOTES_LSB+:RIM_VOTES_W]     = shadow_r.votes;
-    detect_word[RIM_DETECT_ORDER_LSB+:DIFF_ORDER_W]    = shadow_r.diff2 ? DIFF_ORDER_W'(2) :
-                                                                         DIFF_ORDER_W'(1);
+    detect_word                                       = '0;
+    detect_word[RIM_DETECT_JOINT]                     = shadow_r.joint;
+    detect_word[RIM_DETECT_VOTES_LSB+:RIM_VOTES_W]    = shadow_r.votes;
+    detect_word[RIM_DETECT_ORDER_LSB+:DIFF_ORDER_W]   = shadow_order;
 
-    level_ctrl_word                                    = '0;
-    level_ctrl_word[RIM_LEVEL_SHIFT_LSB+:RIM_SHIFT_W]  = shadow_r.level_shift;
-    level_ctrl_word[RIM_LEVEL_CARRY]                   = shadow_r.level_carry;
+    level_ctrl_word                                   = '0;
+    level_ctrl_word[RIM_LEVEL_SHIFT_LSB+:RIM_SHIFT_W] = shadow_r.level_shift;
+    level_ctrl_word[RIM_LEVEL_CARRY]                  = shadow_r.level_carry;
 
-    mask_word                                          = '0;
-    mask_word[RIM_MASK_PRE_LSB+:RIM_PRE_W]             = shadow_r.pre;
-    mask_word[RIM_MASK_POST_LSB+:RIM_POST_W]           = shadow_r.post;
-    mask_word[RIM_MASK_TAPER_LSB+:RIM_TAPER_W]         = shadow_r.taper;
-    mask_word[RIM_MASK_GAP_LSB+:RIM_GAP_W]             = shadow_r.gap;
+    mask_word                                         = '0;
+    mask_word[RIM_MASK_PRE_LSB+:RIM_PRE_W]            = shadow_r.pre;
+    mask_word[RIM_MASK_POST_LSB+:RIM_POST_W]          = shadow_r.post;
+    mask_word[RIM_MASK_TAPER_LSB+:RIM_TAPER_W]        = shadow_r.taper;
+    mask_word[RIM_MASK_GAP_LSB+:RIM_GAP_W]            = shadow_r.gap;
 
-    rpt_flags_word                                     = '0;
-    rpt_flags_word[RIM_FLAGS_HEAVY]                    = rpt_heavy_r;
-    rpt_flags_word[RIM_FLAGS_TAG_ERROR]                = rpt_tag_error_r;
-    rpt_flags_word[RIM_FLAGS_INTERFERED]               = rpt_interfered_r;
-    rpt_flags_word[RIM_FLAGS_VALID]                    = rpt_seen_r;
+    rpt_flags_word                                    = '0;
+    rpt_flags_word[RIM_FLAGS_HEAVY]                   = rpt_heavy_r;
+    rpt_flags_word[RIM_FLAGS_TAG_ERROR]               = rpt_tag_error_r;
+    rpt_flags_word[RIM_FLAGS_INTERFERED]              = rpt_interfered_r;
+    rpt_flags_word[RIM_FLAGS_VALID]                   = rpt_seen_r;
 
-    count_word = '0;
+    count_word                                        = '0;
     for (int c = 0; c < NUM_COUNTERS; c++) begin
       if (word_r == WORD_W'(c)) begin
         count_word = count_r[c];
@@ -600,59 +602,71 @@ module fw_rim_regs
     end
   end
 
-  // verilog_format: off
-  a_ready_in_access : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pready |-> i_psel && i_penable)
+  // Access phase, and one that waits for PREADY
+  logic apb_access;
+  logic apb_wait;
+
+  assign apb_access = i_psel && i_penable;
+  assign apb_wait   = apb_access && !o_pready;
+
+  // Clock and reset of the checks
+  default disable iff (!i_rst_n);
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  a_ready_in_access :
+  assert property (o_pready |-> i_psel && i_penable)
   else $error("fw_rim_regs: PREADY outside an access cycle");
 
-  a_error_with_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pslverr |-> o_pready)
+  a_error_with_ready :
+  assert property (o_pslverr |-> o_pready)
   else $error("fw_rim_regs: PSLVERR without PREADY");
 
-  a_data_zero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!o_pready || write_r || o_pslverr) |-> (o_prdata == '0))
+  a_data_zero :
+  assert property ((!o_pready || write_r || o_pslverr) |-> (o_prdata == '0))
   else $error("fw_rim_regs: PRDATA not zero outside a read");
 
-  a_register_waits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pready |-> (wait_states == REG_WAIT))
+  a_register_waits :
+  assert property (o_pready |-> (wait_states == REG_WAIT))
   else $error("fw_rim_regs: access without exactly two wait states");
 
-  a_master_holds : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_psel && i_penable && !o_pready |=>
-      i_psel && i_penable && $stable(i_paddr) && $stable(i_pwrite) && $stable(i_pwdata))
+  a_master_holds :
+  assert property (apb_wait |=> apb_access && $stable({i_paddr, i_pwrite, i_pwdata}))
   else $error("fw_rim_regs: APB master dropped or changed a transfer");
 
-  a_irq_level : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    irq_r == |(irq_status_r & irq_en_r))
+  a_irq_level :
+  assert property (irq_r == |(irq_status_r & irq_en_r))
   else $error("fw_rim_regs: o_irq does not follow IRQ_STATUS and IRQ_EN");
 
-  a_shadow_on_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && !$stable(o_shadow) |-> $past(reg_write) && !$past(pending_r))
+  a_shadow_on_write :
+  assert property ($past(i_rst_n) && !$stable(o_shadow) |-> $past(reg_write) && !$past(pending_r))
   else $error("fw_rim_regs: shadow copy changed outside an allowed write");
 
-  a_take_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_take |-> pending_r)
+  a_take_pending :
+  assert property (i_take |-> pending_r)
   else $error("fw_rim_regs: settings change taken with nothing pending");
 
-  a_take_pulse : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_take |=> !i_take)
+  a_take_pulse :
+  assert property (i_take |=> !i_take)
   else $error("fw_rim_regs: settings take longer than one cycle");
 
-  a_shadow_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_shadow_valid :
+  assert property (
     (o_shadow.mode != RIM_MODE_RSVD)
     && (o_shadow.level_shift >= RIM_SHIFT_W'(RIM_SHIFT_MIN))
     && (o_shadow.level_shift <= RIM_SHIFT_W'(RIM_SHIFT_MAX)))
   else $error("fw_rim_regs: shadow holds a refused value");
 
-  a_report_fields_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_report_fields_idle :
+  assert property (
     !i_rpt_valid |-> (i_rpt_masked == '0) && (i_rpt_bursts == '0) && !i_rpt_heavy
                      && !i_rpt_tag_error)
   else $error("fw_rim_regs: report fields set without the report strobe");
 
-  a_tag_events_single : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_tag_events.stray && i_tag_events.early_first))
+  a_tag_events_single :
+  assert property (!(i_tag_events.stray && i_tag_events.early_first))
   else $error("fw_rim_regs: two tag errors from one vector");
-  // verilog_format: on
 `endif
 
 endmodule

@@ -9,33 +9,33 @@ module fw_rim_store
   parameter int DEPTH  = RIM_DEPTH,
   parameter int DELAY  = RIM_DELAY
 ) (
-  input  logic                            i_clk,
-  input  logic                            i_rst_n,
-  input  rim_vec_t                        i_vec,
-  input  logic [NUM_RX*RIM_SMP_W-1:0]     i_data,
-  input  rim_vec_t                        i_flag_vec,
-  input  logic [NUM_RX-1:0]               i_det,
-  output logic [DEPTH-1:0][NUM_RX-1:0]    o_flags,
-  output rim_launch_t                     o_launch,
-  output logic [NUM_RX*RIM_SMP_W-1:0]     o_rd_data,
-  output logic                            o_busy
+  input  logic                                           i_clk,
+  input  logic                                           i_rst_n,
+  input  rim_vec_t                                       i_vec,
+  input  logic        [NUM_RX*RIM_SMP_W-1:0]             i_data,
+  input  rim_vec_t                                       i_flag_vec,
+  input  logic        [          NUM_RX-1:0]             i_det,
+  output logic        [           DEPTH-1:0][NUM_RX-1:0] o_flags,
+  output rim_launch_t                                    o_launch,
+  output logic        [NUM_RX*RIM_SMP_W-1:0]             o_rd_data,
+  output logic                                           o_busy
 );
 
   // ==========================================================================
   // Types and constants
   // ==========================================================================
 
-  localparam int ADDR_W  = $clog2(DEPTH);
-  localparam int WIDTH   = NUM_RX * RIM_SMP_W;
-  localparam int LOOK    = (DELAY < RIM_LOOK) ? DELAY : RIM_LOOK;
-  localparam int PEND_W  = $clog2(DELAY + 2);
-  localparam int CNT_W   = ADDR_W + 1;
-  localparam int RD_LAT  = RIM_MASK_LAT - 1;
-  localparam int TAIL    = RIM_MASK_LAT + RIM_OUT_STAGES;
-  localparam int TAIL_W  = $clog2(TAIL + 1);
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int WIDTH = NUM_RX * RIM_SMP_W;
+  localparam int LOOK = (DELAY < RIM_LOOK) ? DELAY : RIM_LOOK;
+  localparam int PEND_W = $clog2(DELAY + 2);
+  localparam int CNT_W = ADDR_W + 1;
+  localparam int RD_LAT = RIM_MASK_LAT - 1;
+  localparam int TAIL = RIM_MASK_LAT + RIM_OUT_STAGES;
+  localparam int TAIL_W = $clog2(TAIL + 1);
 
   localparam logic [PEND_W-1:0] PEND_FULL = PEND_W'(DELAY);
-  localparam logic [ADDR_W-1:0] SPAN_MAX  = '1;
+  localparam logic [ADDR_W-1:0] SPAN_MAX = '1;
   localparam logic [ADDR_W-1:0] LOOK_SPAN = ADDR_W'(LOOK);
 
   typedef logic [ADDR_W-1:0] slot_t;
@@ -44,61 +44,61 @@ module fw_rim_store
   // Signals
   // ==========================================================================
 
-  slot_t                       ram_slot;
-  logic                        in_close;
-  slot_t                       in_end;
-  rim_vec_t                    wr_vec_r;
-  slot_t                       wr_slot;
-  slot_t                       wr_prev_slot;
-  logic                        wr_start;
-  logic                        wr_close_last;
-  logic                        wr_close_err;
-  logic                        close_r;
-  slot_t                       close_end_r;
-  slot_t                       wr_span_inc;
-  slot_t                       wr_first_r;
-  slot_t                       wr_span_r;
+  slot_t                        ram_slot;
+  logic                         in_close;
+  slot_t                        in_end;
+  rim_vec_t                     wr_vec_r;
+  slot_t                        wr_slot;
+  slot_t                        wr_prev_slot;
+  logic                         wr_start;
+  logic                         wr_close_last;
+  logic                         wr_close_err;
+  logic                         close_r;
+  slot_t                        close_end_r;
+  slot_t                        wr_span_inc;
+  slot_t                        wr_first_r;
+  slot_t                        wr_span_r;
 
-  logic [DEPTH-1:0]            slot_first_r;
-  logic [DEPTH-1:0]            slot_sel_r;
-  logic [DEPTH-1:0]            slot_last_r;
-  logic [DEPTH-1:0]            slot_tag_r;
-  logic [DEPTH-1:0]            chirp_closed_r;
-  slot_t [DEPTH-1:0]           chirp_span_r;
+  logic        [     DEPTH-1:0] slot_first_r;
+  logic        [     DEPTH-1:0] slot_sel_r;
+  logic        [     DEPTH-1:0] slot_last_r;
+  logic        [     DEPTH-1:0] slot_tag_r;
+  logic        [     DEPTH-1:0] chirp_closed_r;
+  slot_t       [     DEPTH-1:0] chirp_span_r;
 
-  logic [PEND_W-1:0]           pend_r;
-  logic [PEND_W-1:0]           pend_nxt;
-  logic [CNT_W-1:0]            ready_add;
-  logic                        ready_any;
-  logic [CNT_W-1:0]            ready_r;
-  logic                        launch;
+  logic        [    PEND_W-1:0] pend_r;
+  logic        [    PEND_W-1:0] pend_nxt;
+  logic        [     CNT_W-1:0] ready_add;
+  logic                         ready_any;
+  logic        [     CNT_W-1:0] ready_r;
+  logic                         launch;
 
-  slot_t                       ptr_r;
-  logic                        ptr_first;
-  logic                        ptr_known;
-  slot_t                       ptr_span;
-  logic                        known_r;
-  slot_t                       span_r;
-  logic [RIM_LOOK_W-1:0]       ahead;
-  rim_launch_t                 launch_r;
+  slot_t                        ptr_r;
+  logic                         ptr_first;
+  logic                         ptr_known;
+  slot_t                        ptr_span;
+  logic                         known_r;
+  slot_t                        span_r;
+  logic        [RIM_LOOK_W-1:0] ahead;
+  rim_launch_t                  launch_r;
 
-  logic [RD_LAT-1:0]           rd_valid_r;
-  slot_t [RD_LAT-1:0]          rd_slot_r;
+  logic        [    RD_LAT-1:0] rd_valid_r;
+  slot_t       [    RD_LAT-1:0] rd_slot_r;
 
-  logic [CNT_W-1:0]            held_r;
-  logic [TAIL_W-1:0]           tail_r;
-  logic                        busy_r;
+  logic        [     CNT_W-1:0] held_r;
+  logic        [    TAIL_W-1:0] tail_r;
+  logic                         busy_r;
 
   // The chirp's settings copy is taken on the write side, and small test
   // builds use only the low slot bits
-  logic                        unused_bits;
+  logic                         unused_bits;
   assign unused_bits = ^{i_flag_vec.sel, i_flag_vec.idx, i_vec.idx, wr_vec_r.idx};
 
   // ==========================================================================
   // Sample RAM
   // ==========================================================================
 
-  assign ram_slot = i_vec.idx[ADDR_W-1:0];
+  assign ram_slot    = i_vec.idx[ADDR_W-1:0];
 
   fw_ram_2p #(
     .DEPTH(DEPTH),
@@ -134,9 +134,8 @@ module fw_rim_store
   // chirp_span_r, held at the slot of a chirp's first vector, is the offset
   // of its last vector. wr_span_r saturates, because a chirp whose span
   // does not fit has launched its first vector long before its close.
-  assign in_close = i_vec.valid && ((i_vec.last && !i_vec.first) ||
-                                    (i_vec.first && i_vec.err_close));
-  assign in_end   = i_vec.err_close ? ram_slot - slot_t'(1) : ram_slot;
+  assign in_close      = i_vec.valid && (i_vec.first ? i_vec.err_close : i_vec.last);
+  assign in_end        = i_vec.err_close ? ram_slot - slot_t'(1) : ram_slot;
 
   assign wr_slot       = wr_vec_r.idx[ADDR_W-1:0];
   assign wr_prev_slot  = wr_slot - slot_t'(1);
@@ -158,7 +157,7 @@ module fw_rim_store
         wr_first_r <= wr_slot;
         wr_span_r  <= '0;
       end else if (wr_vec_r.valid) begin
-        wr_span_r  <= wr_span_inc;
+        wr_span_r <= wr_span_inc;
       end
       close_r     <= in_close;
       close_end_r <= in_end;
@@ -267,8 +266,7 @@ module fw_rim_store
     end
   end
 
-  assign ahead = (ptr_known && (ptr_span < LOOK_SPAN)) ? RIM_LOOK_W'(ptr_span) :
-                                                         RIM_LOOK_W'(LOOK);
+  assign ahead = (ptr_known && (ptr_span < LOOK_SPAN)) ? RIM_LOOK_W'(ptr_span) : RIM_LOOK_W'(LOOK);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -342,8 +340,10 @@ module fw_rim_store
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic [ADDR_W-1:0] wr_count_r;
-  logic [ADDR_W-1:0] flag_count_r;
+  logic  [ADDR_W-1:0] wr_count_r;
+  logic  [ADDR_W-1:0] flag_count_r;
+  slot_t              launch_slot;
+  slot_t              next_slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -355,7 +355,9 @@ module fw_rim_store
     end
   end
 
-  // verilog_format: off
+  assign launch_slot = launch_r.idx[ADDR_W-1:0];
+  assign next_slot   = launch_slot + slot_t'(1);
+
   initial begin
     assert (DEPTH == (1 << ADDR_W))
     else $error("fw_rim_store: DEPTH must be a power of two");
@@ -365,59 +367,64 @@ module fw_rim_store
     else $error("fw_rim_store: DELAY must be at least one");
   end
 
-  a_write_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_vec.valid |-> ram_slot == wr_count_r)
+  // Clock and reset of the checks
+  default disable iff (!i_rst_n);
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  a_write_slot :
+  assert property (i_vec.valid |-> ram_slot == wr_count_r)
   else $error("fw_rim_store: vector written out of slot order");
 
-  a_flag_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_flag_vec.valid |-> i_flag_vec.idx[ADDR_W-1:0] == flag_count_r)
+  a_flag_slot :
+  assert property (i_flag_vec.valid |-> i_flag_vec.idx[ADDR_W-1:0] == flag_count_r)
   else $error("fw_rim_store: flags written out of slot order");
 
-  a_flags_follow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_flag_vec.valid |-> flag_count_r != wr_count_r)
+  a_flags_follow :
+  assert property (i_flag_vec.valid |-> flag_count_r != wr_count_r)
   else $error("fw_rim_store: flags of a vector that was never written");
 
-  a_ring_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    held_r <= CNT_W'(DELAY + RIM_OUT_LAT))
+  a_ring_room :
+  assert property (held_r <= CNT_W'(DELAY + RIM_OUT_LAT))
   else $error("fw_rim_store: more vectors held than the ready rule allows");
 
-  a_ready_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ready_r <= held_r)
+  a_ready_held :
+  assert property (ready_r <= held_r)
   else $error("fw_rim_store: more ready vectors than held ones");
 
-  a_ready_any : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ready_any == (ready_add != '0))
+  a_ready_any :
+  assert property (ready_any == (ready_add != '0))
   else $error("fw_rim_store: ready shortcut disagrees with the count");
 
-  a_err_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_flag_vec.valid && i_flag_vec.err_close |-> pend_r != '0)
+  a_err_pending :
+  assert property (i_flag_vec.valid && i_flag_vec.err_close |-> pend_r != '0)
   else $error("fw_rim_store: error close without an open chirp");
 
-  a_launch_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    launch |-> held_r != '0)
+  a_launch_held :
+  assert property (launch |-> held_r != '0)
   else $error("fw_rim_store: launch of a vector that was never written");
 
-  a_launch_next : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    launch_r.valid && $past(launch_r.valid) |->
-      launch_r.idx[ADDR_W-1:0] == $past(launch_r.idx[ADDR_W-1:0]) + slot_t'(1))
+  a_launch_next :
+  assert property (launch_r.valid && $past(launch_r.valid) |-> launch_slot == $past(next_slot))
   else $error("fw_rim_store: launches out of order");
 
-  a_last_span : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    launch |-> slot_last_r[ptr_r] == (ptr_known && (ptr_span == '0)))
+  a_last_span :
+  assert property (launch |-> slot_last_r[ptr_r] == (ptr_known && (ptr_span == '0)))
   else $error("fw_rim_store: last tag and chirp span disagree");
 
-  a_tag_last : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    launch_r.valid && launch_r.tag_error |-> launch_r.last)
+  a_tag_last :
+  assert property (launch_r.valid && launch_r.tag_error |-> launch_r.last)
   else $error("fw_rim_store: tag error off the last vector");
 
-  a_ram_ports : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_vec.valid && rd_valid_r[RD_LAT-1] |-> ram_slot != rd_slot_r[RD_LAT-1])
+  a_ram_ports :
+  assert property (i_vec.valid && rd_valid_r[RD_LAT-1] |-> ram_slot != rd_slot_r[RD_LAT-1])
   else $error("fw_rim_store: RAM read and write of one slot in one cycle");
 
-  a_flag_ring : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_flag_ring :
+  assert property (
     i_flag_vec.valid |-> CNT_W'(slot_t'(i_flag_vec.idx[ADDR_W-1:0] - ptr_r)) < held_r)
   else $error("fw_rim_store: flags written over a held vector");
-  // verilog_format: on
 `endif
 
 endmodule
