@@ -15,7 +15,13 @@ WEIGHT_BITS = 15
 TAPER_W = "RIM_TAPER_W"
 DIST_W = "RIM_DIST_W"
 WEIGHT_W = "RIM_WEIGHT_W"
-LABEL_COLUMN = len(f"{DIST_W}'({max(TAPERS)}):")
+
+# Ports as direction, width and name
+PORTS = (
+    ("input", TAPER_W, "i_taper"),
+    ("input", DIST_W, "i_dist"),
+    ("output", WEIGHT_W, "o_weight"),
+)
 
 SCRIPT = "rtl/rim/fw_rim_weights.py"
 DEFAULT_OUT = os.path.join(os.path.dirname(os.path.abspath(__file__)),
@@ -35,6 +41,31 @@ def rule(text):
     return f"  // {'=' * 74}\n  // {text}\n  // {'=' * 74}\n"
 
 
+def port_lines():
+    """Port list in the formatter's columns, ranges right-aligned in their brackets."""
+    direction_width = max(len(direction) for direction, _, _ in PORTS)
+    ranges = [f"{width}-1:0" for _, width, _ in PORTS]
+    range_width = max(len(text) for text in ranges)
+    lines = []
+    for index, ((direction, _, name), text) in enumerate(zip(PORTS, ranges)):
+        packed = f"[{text:>{range_width}}]"
+        comma = "," if index < len(PORTS) - 1 else ""
+        lines.append(f"  {direction:<{direction_width}} logic {packed} {name}{comma}")
+    return lines
+
+
+def distance_case(taper):
+    """Inner case of one taper, its statements in one column after the longest label."""
+    items = [(f"{DIST_W}'({dist}):", f"o_weight = {WEIGHT_W}'({weight(taper, dist)});")
+             for dist in range(1, taper + 1)]
+    items.append(("default:", "o_weight = '0;"))
+    column = max(len(label) for label, _ in items)
+    lines = ["        case (i_dist)"]
+    lines += [f"          {label:<{column}} {statement}" for label, statement in items]
+    lines.append("        endcase")
+    return lines
+
+
 def render():
     lines = [
         "// " + "=" * 76,
@@ -47,9 +78,7 @@ def render():
         "module fw_rim_weights",
         "  import fw_rim_pkg::*;",
         "(",
-        "  input  logic [RIM_TAPER_W-1:0]  i_taper,",
-        "  input  logic [RIM_DIST_W-1:0]   i_dist,",
-        "  output logic [RIM_WEIGHT_W-1:0] o_weight",
+        *port_lines(),
         ");",
         "",
         rule("Weights W_L[d], zero outside 1 <= d <= L").rstrip("\n"),
@@ -60,13 +89,7 @@ def render():
     ]
     for taper in TAPERS:
         lines.append(f"      {TAPER_W}'({taper}): begin")
-        lines.append("        case (i_dist)")
-        for dist in range(1, taper + 1):
-            label = f"{DIST_W}'({dist}):"
-            value = weight(taper, dist)
-            lines.append(f"          {label:<{LABEL_COLUMN}} o_weight = {WEIGHT_W}'({value});")
-        lines.append(f"          {'default:':<{LABEL_COLUMN}} o_weight = '0;")
-        lines.append("        endcase")
+        lines += distance_case(taper)
         lines.append("      end")
     lines += [
         "      default: o_weight = '0;",

@@ -8,8 +8,8 @@
 module fw_rim_weights
   import fw_rim_pkg::*;
 (
-  input  logic [RIM_TAPER_W-1:0]  i_taper,
-  input  logic [RIM_DIST_W-1:0]   i_dist,
+  input  logic [ RIM_TAPER_W-1:0] i_taper,
+  input  logic [  RIM_DIST_W-1:0] i_dist,
   output logic [RIM_WEIGHT_W-1:0] o_weight
 );
 
@@ -22,24 +22,24 @@ module fw_rim_weights
     case (i_taper)
       RIM_TAPER_W'(4): begin
         case (i_dist)
-          RIM_DIST_W'(1):  o_weight = RIM_WEIGHT_W'(3129);
-          RIM_DIST_W'(2):  o_weight = RIM_WEIGHT_W'(11321);
-          RIM_DIST_W'(3):  o_weight = RIM_WEIGHT_W'(21447);
-          RIM_DIST_W'(4):  o_weight = RIM_WEIGHT_W'(29639);
-          default:         o_weight = '0;
+          RIM_DIST_W'(1): o_weight = RIM_WEIGHT_W'(3129);
+          RIM_DIST_W'(2): o_weight = RIM_WEIGHT_W'(11321);
+          RIM_DIST_W'(3): o_weight = RIM_WEIGHT_W'(21447);
+          RIM_DIST_W'(4): o_weight = RIM_WEIGHT_W'(29639);
+          default:        o_weight = '0;
         endcase
       end
       RIM_TAPER_W'(8): begin
         case (i_dist)
-          RIM_DIST_W'(1):  o_weight = RIM_WEIGHT_W'(988);
-          RIM_DIST_W'(2):  o_weight = RIM_WEIGHT_W'(3833);
-          RIM_DIST_W'(3):  o_weight = RIM_WEIGHT_W'(8192);
-          RIM_DIST_W'(4):  o_weight = RIM_WEIGHT_W'(13539);
-          RIM_DIST_W'(5):  o_weight = RIM_WEIGHT_W'(19229);
-          RIM_DIST_W'(6):  o_weight = RIM_WEIGHT_W'(24576);
-          RIM_DIST_W'(7):  o_weight = RIM_WEIGHT_W'(28935);
-          RIM_DIST_W'(8):  o_weight = RIM_WEIGHT_W'(31780);
-          default:         o_weight = '0;
+          RIM_DIST_W'(1): o_weight = RIM_WEIGHT_W'(988);
+          RIM_DIST_W'(2): o_weight = RIM_WEIGHT_W'(3833);
+          RIM_DIST_W'(3): o_weight = RIM_WEIGHT_W'(8192);
+          RIM_DIST_W'(4): o_weight = RIM_WEIGHT_W'(13539);
+          RIM_DIST_W'(5): o_weight = RIM_WEIGHT_W'(19229);
+          RIM_DIST_W'(6): o_weight = RIM_WEIGHT_W'(24576);
+          RIM_DIST_W'(7): o_weight = RIM_WEIGHT_W'(28935);
+          RIM_DIST_W'(8): o_weight = RIM_WEIGHT_W'(31780);
+          default:        o_weight = '0;
         endcase
       end
       RIM_TAPER_W'(16): begin
