@@ -47,21 +47,21 @@ module fw_cfg
   output logic o_ts_pop,
 
   // Events and unit status
-  input logic          [ NUM_IRQ-1:0] i_irq_events,
-  input logic          [NUM_LATE-1:0] i_late,
-  input logic                         i_overrun,
-  input logic       [CSYNC_ERR_W-1:0] i_csync_errors,
-  input sched_status_t                i_sched_status,
-  input csync_status_t                i_csync_status,
-  input pwr_status_t                  i_pwr_status,
-  input tbase_status_t                i_tbase_status
+  input logic          [    NUM_IRQ-1:0] i_irq_events,
+  input logic          [   NUM_LATE-1:0] i_late,
+  input logic                            i_overrun,
+  input logic          [CSYNC_ERR_W-1:0] i_csync_errors,
+  input sched_status_t                   i_sched_status,
+  input csync_status_t                   i_csync_status,
+  input pwr_status_t                     i_pwr_status,
+  input tbase_status_t                   i_tbase_status
 );
 
   // ==========================================================================
   // Types and constants
   // ==========================================================================
 
-  localparam int REGION_W    = 3;
+  localparam int REGION_W = 3;
   localparam int APB_STATE_W = 2;
 
   typedef enum logic [REGION_W-1:0] {
@@ -79,21 +79,19 @@ module fw_cfg
     APB_READY  = APB_STATE_W'(3)
   } apb_state_e;
 
-  // verilog_format: off
-  localparam logic [31:0]          ID_WORD     = {ID_MAGIC, ID_MAJOR, ID_MINOR};
-  localparam logic [31:0]          BUILD_WORD  = {
+  localparam logic [31:0] ID_WORD = {ID_MAGIC, ID_MAJOR, ID_MINOR};
+  localparam logic [31:0] BUILD_WORD = {
     BUILD_TABLE_W'(TABLE_DEPTH),
     BUILD_PROFILES_W'(NUM_PROFILES),
     BUILD_DEVICES_W'(MAX_DEV),
     BUILD_TX_W'(NUM_TX)
   };
-  localparam int                   ADDR_MSB    = APB_ADDR_W - 1;
-  localparam int                   GLOBAL_LSB  = $clog2(REG_SF_BASE);
-  localparam int                   SF_LSB      = SF_ADDR_W + SUBFRAME_W;
-  localparam int                   PROFILE_LSB = PRF_ADDR_W + PROFILE_IDX_W;
-  localparam int                   TABLE_LSB   = APB_WORD_LSB + TABLE_IDX_W;
-  localparam logic [SF_ADDR_W-1:0] SF_UNUSED   = 4'hC;
-  // verilog_format: on
+  localparam int ADDR_MSB = APB_ADDR_W - 1;
+  localparam int GLOBAL_LSB = $clog2(REG_SF_BASE);
+  localparam int SF_LSB = SF_ADDR_W + SUBFRAME_W;
+  localparam int PROFILE_LSB = PRF_ADDR_W + PROFILE_IDX_W;
+  localparam int TABLE_LSB = APB_WORD_LSB + TABLE_IDX_W;
+  localparam logic [SF_ADDR_W-1:0] SF_UNUSED = 4'hC;
 
   // ==========================================================================
   // Helpers
@@ -441,7 +439,7 @@ module fw_cfg
                           ? write_bits[NUM_LATE-1:0] : '0;
 
   fw_cfg_irq #(
-    .CSYNC_ERR_W (CSYNC_ERR_W)
+    .CSYNC_ERR_W(CSYNC_ERR_W)
   ) u_irq (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
@@ -581,10 +579,10 @@ module fw_cfg
       REG_CSYNC_ERR_CNT: global_word = csync_err_count;
       REG_PWR_STATUS: begin
         global_word = 32'({
-          i_pwr_status.error,
-          i_pwr_status.settled,
-          i_pwr_status.ack,
-          i_pwr_status.req
+          i_pwr_status.error,  // [15:12]
+          i_pwr_status.settled,  // [11:8]
+          i_pwr_status.ack,  // [7:4]
+          i_pwr_status.req  // [3:0]
         });
       end
       REG_TIME_LO:       global_word = i_tbase_status.time_lo;
@@ -635,61 +633,77 @@ module fw_cfg
     end
   end
 
-  // verilog_format: off
-  a_ready_in_access : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pready |-> i_psel && i_penable)
+  // Property terms
+  localparam int SHADOW_W = $bits(cfg_shadow) + $bits(profile_shadow);
+
+  logic                waiting;
+  logic                access;
+  logic [APB_ADDR_W:0] request;
+  logic [SHADOW_W-1:0] shadow_copy;
+
+  assign waiting     = i_psel && i_penable && !o_pready;
+  assign access      = i_psel && i_penable;
+  assign request     = {i_paddr, i_pwrite};
+  assign shadow_copy = {cfg_shadow, profile_shadow};
+
+  a_ready_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable)
   else $error("fw_cfg: PREADY outside an access cycle");
 
-  a_error_with_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pslverr |-> o_pready)
+  a_error_with_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready)
   else $error("fw_cfg: PSLVERR without PREADY");
 
-  a_write_data_zero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pready && write_r |-> (o_prdata == '0))
+  a_write_data_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready && write_r |-> (o_prdata == '0))
   else $error("fw_cfg: PRDATA not zero on a write");
 
-  a_register_waits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_register_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     setup && (decode_region != REGION_TABLE) |=> !o_pready ##1 !o_pready ##1 o_pready)
   else $error("fw_cfg: register access without exactly two wait states");
 
-  a_table_wait_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    access_cycles <= 2 * TABLE_DEPTH + 8)
+  a_table_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access_cycles <= 2 * TABLE_DEPTH + 8)
   else $error("fw_cfg: table access waited too long");
 
-  a_master_holds : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_psel && i_penable && !o_pready |=>
-      i_psel && i_penable && $stable(i_paddr) && $stable(i_pwrite))
+  a_master_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) waiting |=> access && $stable(request))
   else $error("fw_cfg: APB master dropped a transfer");
 
-  a_swap_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_swap_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     swap |-> !i_frame_busy && !table_busy && commit_busy_r)
   else $error("fw_cfg: swap while a frame is pending or running");
 
-  a_shadow_frozen : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    commit_busy_r |=> $stable(cfg_shadow) && $stable(profile_shadow))
+  a_shadow_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_busy_r |=> $stable(shadow_copy))
   else $error("fw_cfg: shadow copy changed while a commit is busy");
 
-  a_commit_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    commit_go |-> !commit_busy_r)
+  a_commit_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_go |-> !commit_busy_r)
   else $error("fw_cfg: commit started while busy");
 
-  a_check_when_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_check_when_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     check_done |-> commit_busy_r && !swap_pending_r)
   else $error("fw_cfg: verdict outside a commit");
 
-  a_commands_pulse : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_commands_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_cmd_start || o_cmd_stop || o_cmd_abort || o_cmd_round |=>
       !(o_cmd_start || o_cmd_stop || o_cmd_abort || o_cmd_round))
   else $error("fw_cfg: command longer than one cycle");
 
-  a_idle_entry_flag : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_idle_entry_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     idle_entry |=> idle_flag_r && (idle_count_r != '0))
   else $error("fw_cfg: deep-idle entry not recorded");
 
-  a_ts_level_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_ts_level_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(i_tbase_status.ts_level) <= TS_DEPTH)
   else $error("fw_cfg: timestamp level above TS_DEPTH");
-  // verilog_format: on
 `endif
 
 endmodule

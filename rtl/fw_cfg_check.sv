@@ -26,7 +26,6 @@ module fw_cfg_check
   // Constants
   // ==========================================================================
 
-  // verilog_format: off
   localparam int PRF_W = PROFILE_IDX_W;
   localparam logic [PRF_W-1:0] LAST_PROFILE = PRF_W'(NUM_PROFILES - 1);
   localparam int LIMIT_W = TICKS_W + TICK_PHASE_W;
@@ -43,7 +42,6 @@ module fw_cfg_check
   localparam int CMP_W = NEED_W + TICK_PHASE_W;
   localparam logic [SF_END_W-1:0] TABLE_LIMIT = SF_END_W'(TABLE_DEPTH);
   localparam logic [FS_NEED_W-1:0] FS_BASE = FS_NEED_W'(FS_MARGIN + SYNC_ALLOW);
-  // verilog_format: on
 
   // ==========================================================================
   // Profile walk
@@ -113,16 +111,16 @@ module fw_cfg_check
     rx_span_r <= {1'b0, i_cfg.txrx.rx_lead} + {1'b0, i_cfg.txrx.rx_lag};
   end
 
-  logic                 s2_valid_r;
-  logic                 s2_last_r;
-  logic [    PRF_W-1:0] s2_idx_r;
-  logic                 s2_fail_steps_r;
-  logic                 s2_fail_tx_r;
-  logic                 s2_fail_rx_r;
-  logic [   PART_W-1:0] s2_part_lo_r;
-  logic [   PART_W-1:0] s2_part_hi_r;
-  logic [  CYC16_W-1:0] s2_adc_start_r;
-  logic [  LIMIT_W-1:0] s2_limit_r;
+  logic               s2_valid_r;
+  logic               s2_last_r;
+  logic [  PRF_W-1:0] s2_idx_r;
+  logic               s2_fail_steps_r;
+  logic               s2_fail_tx_r;
+  logic               s2_fail_rx_r;
+  logic [ PART_W-1:0] s2_part_lo_r;
+  logic [ PART_W-1:0] s2_part_hi_r;
+  logic [CYC16_W-1:0] s2_adc_start_r;
+  logic [LIMIT_W-1:0] s2_limit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -161,6 +159,10 @@ module fw_cfg_check
   logic                 s3_fail_rx_r;
   logic [ADC_END_W-1:0] s3_adc_end_r;
   logic [  LIMIT_W-1:0] s3_limit_r;
+  logic [ADC_END_W-1:0] s2_adc_end;
+
+  assign s2_adc_end = ADC_END_W'(s2_adc_start_r) + ADC_END_W'({s2_part_hi_r, HALF_W'(0)}) +
+                      ADC_END_W'(s2_part_lo_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -178,8 +180,7 @@ module fw_cfg_check
       s3_fail_steps_r <= s2_fail_steps_r;
       s3_fail_tx_r    <= s2_fail_tx_r;
       s3_fail_rx_r    <= s2_fail_rx_r;
-      s3_adc_end_r    <= ADC_END_W'(s2_adc_start_r) + ADC_END_W'({s2_part_hi_r, HALF_W'(0)}) +
-                         ADC_END_W'(s2_part_lo_r);
+      s3_adc_end_r    <= s2_adc_end;
       s3_limit_r      <= s2_limit_r;
     end
   end
@@ -363,25 +364,24 @@ module fw_cfg_check
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // verilog_format: off
   initial begin
     if ((NUM_PROFILES < 1) || (NUM_PROFILES > MAX_PROFILES)) begin
       $error("fw_cfg_check: NUM_PROFILES %0d out of range", NUM_PROFILES);
     end
   end
 
-  a_start_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> !walk_r && !s1_valid_r && !s2_valid_r && !s3_valid_r && !finish_r)
   else $error("fw_cfg_check: start while a check runs");
 
-  a_done_latency : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> ##(NUM_PROFILES + 5) o_done)
+  a_done_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> ##(NUM_PROFILES+5) o_done)
   else $error("fw_cfg_check: verdict not on time");
 
-  a_done_pulse : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_done |=> !o_done)
+  a_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done)
   else $error("fw_cfg_check: verdict longer than one cycle");
-  // verilog_format: on
 `endif
 
 endmodule

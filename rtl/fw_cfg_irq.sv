@@ -128,20 +128,28 @@ module fw_cfg_irq
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // verilog_format: off
-  a_irq_level : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    irq_r == |(raw_r & enable_r))
+  // Property terms
+  logic fired;
+
+  assign fired = |i_events;
+
+  a_irq_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_r == |(raw_r & enable_r))
   else $error("fw_cfg_irq: o_irq does not follow RAW and EN");
 
-  a_event_wins : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_events != '0 |=> ((raw_r & $past(i_events)) == $past(i_events)))
+  a_event_wins :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fired |=> ~|($past(i_events) & ~raw_r))
   else $error("fw_cfg_irq: event lost");
 
-  a_late_saturates : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_late_saturates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (late_count_r == '1) && !i_late_count_clear |=> (late_count_r == '1))
   else $error("fw_cfg_irq: LATE_COUNT wrapped");
 
-  a_csync_err_step : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  // Laid out by hand, because the formatter splits each $past call of a multi-line property
+  // verilog_format: off
+  a_csync_err_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_csync_err_clear && (csync_err_count_r[COUNT_W-1:STEP_W] != '1)
     |=> (csync_err_count_r == $past(csync_err_count_r) + COUNT_W'($past(i_csync_errors))))
   else $error("fw_cfg_irq: CSYNC_ERR_CNT missed errors of one cycle");

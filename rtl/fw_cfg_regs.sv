@@ -30,9 +30,7 @@ module fw_cfg_regs
   // Constants
   // ==========================================================================
 
-  // verilog_format: off
-  localparam logic [MAX_TX-1:0]     TX_KEEP       = MAX_TX'((1 << NUM_TX) - 1);
-  // verilog_format: on
+  localparam logic [MAX_TX-1:0] TX_KEEP = MAX_TX'((1 << NUM_TX) - 1);
 
   // ==========================================================================
   // Helpers
@@ -201,12 +199,12 @@ module fw_cfg_regs
     FRAME_LAST_SF_LSB'({cfg_shadow_r.frame.src_trig, cfg_shadow_r.frame.src_sw})
   });
   assign word_tx_timing = {
-    HALF_WORD_W'(cfg_shadow_r.txrx.tx_lag),
-    HALF_WORD_W'(cfg_shadow_r.txrx.tx_lead)
+    HALF_WORD_W'(cfg_shadow_r.txrx.tx_lag),  // [27:16]
+    HALF_WORD_W'(cfg_shadow_r.txrx.tx_lead)  // [11:0]
   };
   assign word_rx_timing = {
-    HALF_WORD_W'(cfg_shadow_r.txrx.rx_lag),
-    HALF_WORD_W'(cfg_shadow_r.txrx.rx_lead)
+    HALF_WORD_W'(cfg_shadow_r.txrx.rx_lag),  // [27:16]
+    HALF_WORD_W'(cfg_shadow_r.txrx.rx_lead)  // [11:0]
   };
   assign word_adc_cfg = 32'(cfg_shadow_r.txrx.adc_div);
   assign word_csync_cfg = 32'({
@@ -218,16 +216,16 @@ module fw_cfg_regs
   assign word_fs_latency = 32'(cfg_shadow_r.csync.fs_latency);
   assign word_pwr_hold = {cfg_shadow_r.pwr.ack_timeout, cfg_shadow_r.pwr.hold_min};
   assign word_pwr_idle = {
-    cfg_shadow_r.pwr.deep_idle_en,
-    (APB_DATA_W - 1)'(cfg_shadow_r.pwr.deep_idle_min)
+    cfg_shadow_r.pwr.deep_idle_en,  // [31]
+    (APB_DATA_W - 1)'(cfg_shadow_r.pwr.deep_idle_min)  // [23:0]
   };
   assign word_pwr_force = 32'(cfg_shadow_r.pwr.force_on);
   assign word_ts_cfg = 32'({
-    cfg_shadow_r.tbase.ts_level,
+    cfg_shadow_r.tbase.ts_level,  // [12:8]
     TS_LEVEL_LSB'({
-      cfg_shadow_r.tbase.time_align,
-      cfg_shadow_r.tbase.ts_chirp_en,
-      cfg_shadow_r.tbase.ts_frame_en
+      cfg_shadow_r.tbase.time_align,  // [2]
+      cfg_shadow_r.tbase.ts_chirp_en,  // [1]
+      cfg_shadow_r.tbase.ts_frame_en  // [0]
     })
   });
 
@@ -401,25 +399,37 @@ module fw_cfg_regs
     endcase
   end
 
-  assign o_subframe_word = subframe_word(cfg_shadow_r.sf[i_addr[SF_ADDR_W+:SUBFRAME_W]],
-                                         i_addr[SF_ADDR_W-1:0]);
-  assign o_profile_word  = profile_word(o_shadow_profiles[i_addr[PRF_ADDR_W+:PROFILE_IDX_W]],
-                                        i_addr[PRF_ADDR_W-1:0]);
+  assign o_subframe_word = subframe_word(
+      cfg_shadow_r.sf[i_addr[SF_ADDR_W+:SUBFRAME_W]], i_addr[SF_ADDR_W-1:0]
+  );
+  assign o_profile_word = profile_word(
+      o_shadow_profiles[i_addr[PRF_ADDR_W+:PROFILE_IDX_W]], i_addr[PRF_ADDR_W-1:0]
+  );
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // verilog_format: off
-  a_active_on_swap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && (!$stable(cfg_active_r) || !$stable(o_active_profiles)) |-> $past(i_swap))
+  // Property terms
+  localparam int ACTIVE_W = $bits(cfg_active_r) + $bits(o_active_profiles);
+
+  logic                holding;
+  logic [ACTIVE_W-1:0] active_copy;
+  logic [         2:0] region_writes;
+
+  assign holding       = i_rst_n && !i_swap;
+  assign active_copy   = {cfg_active_r, o_active_profiles};
+  assign region_writes = {i_global_write, i_subframe_write, i_profile_write};
+
+  // A cycle out of reset without a swap must leave the active copy as it was
+  a_active_on_swap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(holding) |-> $stable(active_copy))
   else $error("fw_cfg_regs: active copy changed outside a swap");
 
-  a_single_region : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({i_global_write, i_subframe_write, i_profile_write}))
+  a_single_region :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(region_writes))
   else $error("fw_cfg_regs: write to more than one region");
-  // verilog_format: on
 `endif
 
 endmodule
