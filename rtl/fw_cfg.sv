@@ -623,6 +623,12 @@ module fw_cfg
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Clock and reset of the checks
+  default disable iff (!i_rst_n);
+
+  default clocking @(posedge i_clk);
+  endclocking
+
   int unsigned access_cycles;
 
   always_ff @(posedge i_clk) begin
@@ -634,75 +640,62 @@ module fw_cfg
   end
 
   // Property terms
-  localparam int SHADOW_W = $bits(cfg_shadow) + $bits(profile_shadow);
+  logic waiting;
 
-  logic                waiting;
-  logic                access;
-  logic [APB_ADDR_W:0] request;
-  logic [SHADOW_W-1:0] shadow_copy;
-
-  assign waiting     = i_psel && i_penable && !o_pready;
-  assign access      = i_psel && i_penable;
-  assign request     = {i_paddr, i_pwrite};
-  assign shadow_copy = {cfg_shadow, profile_shadow};
+  assign waiting = i_psel && i_penable && !o_pready;
 
   a_ready_in_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable)
+  assert property (o_pready |-> i_psel && i_penable)
   else $error("fw_cfg: PREADY outside an access cycle");
 
   a_error_with_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready)
+  assert property (o_pslverr |-> o_pready)
   else $error("fw_cfg: PSLVERR without PREADY");
 
   a_write_data_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready && write_r |-> (o_prdata == '0))
+  assert property (o_pready && write_r |-> (o_prdata == '0))
   else $error("fw_cfg: PRDATA not zero on a write");
 
   a_register_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    setup && (decode_region != REGION_TABLE) |=> !o_pready ##1 !o_pready ##1 o_pready)
+  assert property (setup && (decode_region != REGION_TABLE) |=>
+    !o_pready ##1 !o_pready ##1 o_pready)
   else $error("fw_cfg: register access without exactly two wait states");
 
   a_table_wait_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access_cycles <= 2 * TABLE_DEPTH + 8)
+  assert property (access_cycles <= 2 * TABLE_DEPTH + 8)
   else $error("fw_cfg: table access waited too long");
 
   a_master_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) waiting |=> access && $stable(request))
+  assert property (waiting |=> i_psel && i_penable && $stable(i_paddr) && $stable(i_pwrite))
   else $error("fw_cfg: APB master dropped a transfer");
 
   a_swap_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    swap |-> !i_frame_busy && !table_busy && commit_busy_r)
+  assert property (swap |-> !i_frame_busy && !table_busy && commit_busy_r)
   else $error("fw_cfg: swap while a frame is pending or running");
 
   a_shadow_frozen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_busy_r |=> $stable(shadow_copy))
+  assert property (commit_busy_r |=> $stable(cfg_shadow) && $stable(profile_shadow))
   else $error("fw_cfg: shadow copy changed while a commit is busy");
 
   a_commit_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_go |-> !commit_busy_r)
+  assert property (commit_go |-> !commit_busy_r)
   else $error("fw_cfg: commit started while busy");
 
   a_check_when_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    check_done |-> commit_busy_r && !swap_pending_r)
+  assert property (check_done |-> commit_busy_r && !swap_pending_r)
   else $error("fw_cfg: verdict outside a commit");
 
   a_commands_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cmd_start || o_cmd_stop || o_cmd_abort || o_cmd_round |=>
-      !(o_cmd_start || o_cmd_stop || o_cmd_abort || o_cmd_round))
+  assert property (o_cmd_start || o_cmd_stop || o_cmd_abort || o_cmd_round |=>
+    !(o_cmd_start || o_cmd_stop || o_cmd_abort || o_cmd_round))
   else $error("fw_cfg: command longer than one cycle");
 
   a_idle_entry_flag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    idle_entry |=> idle_flag_r && (idle_count_r != '0))
+  assert property (idle_entry |=> idle_flag_r && (idle_count_r != '0))
   else $error("fw_cfg: deep-idle entry not recorded");
 
   a_ts_level_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(i_tbase_status.ts_level) <= TS_DEPTH)
+  assert property (int'(i_tbase_status.ts_level) <= TS_DEPTH)
   else $error("fw_cfg: timestamp level above TS_DEPTH");
 `endif
 

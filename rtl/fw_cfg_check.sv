@@ -364,6 +364,12 @@ module fw_cfg_check
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Clock and reset of the checks
+  default disable iff (!i_rst_n);
+
+  default clocking @(posedge i_clk);
+  endclocking
+
   initial begin
     if ((NUM_PROFILES < 1) || (NUM_PROFILES > MAX_PROFILES)) begin
       $error("fw_cfg_check: NUM_PROFILES %0d out of range", NUM_PROFILES);
@@ -371,16 +377,15 @@ module fw_cfg_check
   end
 
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> !walk_r && !s1_valid_r && !s2_valid_r && !s3_valid_r && !finish_r)
+  assert property (i_start |-> !walk_r && !s1_valid_r && !s2_valid_r && !s3_valid_r && !finish_r)
   else $error("fw_cfg_check: start while a check runs");
 
   a_done_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> ##(NUM_PROFILES+5) o_done)
+  assert property (i_start |-> ##(NUM_PROFILES+5) o_done)
   else $error("fw_cfg_check: verdict not on time");
 
   a_done_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done)
+  assert property (o_done |=> !o_done)
   else $error("fw_cfg_check: verdict longer than one cycle");
 `endif
 

@@ -128,32 +128,34 @@ module fw_cfg_irq
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Property terms
-  logic fired;
+  // Clock and reset of the checks
+  default disable iff (!i_rst_n);
 
-  assign fired = |i_events;
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // Property terms
+  logic               error_counting;
+  logic [COUNT_W-1:0] error_sum;
+
+  assign error_counting = !i_csync_err_clear && (csync_err_count_r[COUNT_W-1:STEP_W] != '1);
+  assign error_sum      = csync_err_count_r + COUNT_W'(i_csync_errors);
 
   a_irq_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_r == |(raw_r & enable_r))
+  assert property (irq_r == |(raw_r & enable_r))
   else $error("fw_cfg_irq: o_irq does not follow RAW and EN");
 
   a_event_wins :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fired |=> ~|($past(i_events) & ~raw_r))
+  assert property (i_events != '0 |=> ((raw_r & $past(i_events)) == $past(i_events)))
   else $error("fw_cfg_irq: event lost");
 
   a_late_saturates :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (late_count_r == '1) && !i_late_count_clear |=> (late_count_r == '1))
+  assert property ((late_count_r == '1) && !i_late_count_clear |=> (late_count_r == '1))
   else $error("fw_cfg_irq: LATE_COUNT wrapped");
 
-  // Laid out by hand, because the formatter splits each $past call of a multi-line property
-  // verilog_format: off
   a_csync_err_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_csync_err_clear && (csync_err_count_r[COUNT_W-1:STEP_W] != '1)
-    |=> (csync_err_count_r == $past(csync_err_count_r) + COUNT_W'($past(i_csync_errors))))
+  assert property (error_counting |=> (csync_err_count_r == $past(error_sum)))
   else $error("fw_cfg_irq: CSYNC_ERR_CNT missed errors of one cycle");
-  // verilog_format: on
 `endif
 
 endmodule

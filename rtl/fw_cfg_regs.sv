@@ -411,24 +411,25 @@ module fw_cfg_regs
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Clock and reset of the checks
+  default disable iff (!i_rst_n);
+
+  default clocking @(posedge i_clk);
+  endclocking
+
   // Property terms
   localparam int ACTIVE_W = $bits(cfg_active_r) + $bits(o_active_profiles);
 
-  logic                holding;
   logic [ACTIVE_W-1:0] active_copy;
-  logic [         2:0] region_writes;
 
-  assign holding       = i_rst_n && !i_swap;
-  assign active_copy   = {cfg_active_r, o_active_profiles};
-  assign region_writes = {i_global_write, i_subframe_write, i_profile_write};
+  assign active_copy = {cfg_active_r, o_active_profiles};
 
-  // A cycle out of reset without a swap must leave the active copy as it was
   a_active_on_swap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(holding) |-> $stable(active_copy))
+  assert property ($past(i_rst_n) && !$stable(active_copy) |-> $past(i_swap))
   else $error("fw_cfg_regs: active copy changed outside a swap");
 
   a_single_region :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(region_writes))
+  assert property ($onehot0({i_global_write, i_subframe_write, i_profile_write}))
   else $error("fw_cfg_regs: write to more than one region");
 `endif
 

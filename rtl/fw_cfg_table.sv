@@ -203,6 +203,12 @@ module fw_cfg_table
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Clock and reset of the checks
+  default disable iff (!i_rst_n);
+
+  default clocking @(posedge i_clk);
+  endclocking
+
   initial begin
     if ((TABLE_DEPTH < 2) || (TABLE_DEPTH != (1 << ADDR_W)) || (TABLE_DEPTH > MAX_TABLE)) begin
       $error("fw_cfg_table: TABLE_DEPTH %0d must be a power of two up to %0d", TABLE_DEPTH,
@@ -220,38 +226,28 @@ module fw_cfg_table
     end
   end
 
-  // Property terms
-  logic holding;
-  logic busy_at_depth;
-
-  assign holding       = i_rst_n && !i_swap;
-  assign busy_at_depth = (busy_cycles == TABLE_DEPTH);
-
   a_active_read_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !clearing_r |-> !(bank_ce[active_r] && bank_we[active_r]))
+  assert property (!clearing_r |-> !(bank_ce[active_r] && bank_we[active_r]))
   else $error("fw_cfg_table: write reached the active bank");
 
   a_apb_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_apb_req |-> !o_busy && (int'(i_apb_addr) < TABLE_DEPTH))
+  assert property (i_apb_req |-> !o_busy && (int'(i_apb_addr) < TABLE_DEPTH))
   else $error("fw_cfg_table: APB access while busy or out of range");
 
   a_swap_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swap |-> !o_busy)
+  assert property (i_swap |-> !o_busy)
   else $error("fw_cfg_table: swap while the table is busy");
 
-  // A cycle out of reset without a swap must leave the bank pointer as it was
   a_pointer_on_swap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(holding) |-> $stable(active_r))
+  assert property ($past(i_rst_n) && (active_r != $past(active_r)) |-> $past(i_swap))
   else $error("fw_cfg_table: bank pointer moved without a swap");
 
   a_clear_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(clearing_r) |-> busy_at_depth)
+  assert property ($fell(clearing_r) |-> (busy_cycles == TABLE_DEPTH))
   else $error("fw_cfg_table: clear did not take TABLE_DEPTH cycles");
 
   a_busy_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_cycles <= 2 * TABLE_DEPTH + 2)
+  assert property (busy_cycles <= 2 * TABLE_DEPTH + 2)
   else $error("fw_cfg_table: mirror starved by the scheduler");
 `endif
 
