@@ -265,7 +265,8 @@ FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
 # Targets
 # ============================================================================
 
-TOOLS        := verilator verilator_coverage slang sby yosys python3 shuf $(FLOW_TOOLS)
+TOOLS        := verilator verilator_coverage slang verible-verilog-format sby yosys python3 shuf \
+                $(FLOW_TOOLS)
 
 .PHONY: all check-tools lint test sweep elab mutants coverage formal idle synth synth-block pnr coverage-block \
         pnr-build equiv-base equiv-base-build clean
@@ -286,6 +287,22 @@ lint_cmd = verilator --lint-only -Wall --top-module $(1) lint/waivers.vlt \
            status=$$?; \
            slang -q --top $(1) -f lint/slang.f -f $(2) $(or $(4),$(RAM_MODEL)) \
              $(foreach p,$(3),-G $(p)) && [ $$status -eq 0 ]
+
+# Every RTL file must equal the formatter's output with the committed
+# settings. A parse error fails too, since the formatter then keeps the text.
+RTL_SOURCES  := $(sort $(wildcard rtl/*.sv rtl/*/*.sv))
+FORMAT_FLAGS := lint/format.flags
+
+format_cmd = status=0; \
+             [ -n "$(RTL_SOURCES)" ] || { echo "no RTL file found"; status=1; }; \
+             for file in $(RTL_SOURCES); do \
+               verible-verilog-format --flagfile=$(FORMAT_FLAGS) --failsafe_success=false \
+                 $$file > build/lint/formatted.sv || { echo "$$file: formatter failed"; status=1; continue; }; \
+               cmp -s $$file build/lint/formatted.sv || \
+                 { echo "$$file differs from the formatter's output:"; \
+                   diff $$file build/lint/formatted.sv | head -20; status=1; }; \
+             done; \
+             [ $$status -eq 0 ]
 
 # Each proof runs in its own folder, ABC needs a writable TMPDIR
 formal_cmd = (cd formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
@@ -354,6 +371,7 @@ lint:
 	$(foreach b,$(BUILDS),$(call check,lint,rlc_$(b),$(call lint_cmd,$(RLC_TOP),$(RLC_F),$(RLC_PARAMS_$(b))))) \
 	$(foreach b,$(BUILDS),$(call check,lint,rim_$(b),$(call lint_cmd,$(RIM_TOP),$(RIM_F),$(RIM_PARAMS_$(b)),$(RIM_MODEL)))) \
 	$(call check,lint,rim_weights,python3 rtl/rim/fw_rim_weights.py --check) \
+	$(call check,lint,format,$(format_cmd)) \
 	$(summary)
 
 # make test BENCHES=csync TEST_OUT=build/mine ONLY="csync large csync_wrap 1"

@@ -205,7 +205,7 @@ NUM_RX 4 (large, sample store in a 128 x 64 register-file macro) and 2
 | `doc/`      | Specifications of the three blocks, design review, test plan |
 | `formal/`   | SymbiYosys proofs and their property files |
 | `syn/`      | Timing constraints and layout settings |
-| `lint/`     | Lint waivers, each with its reason |
+| `lint/`     | Lint waivers, each with its reason, and the formatter settings |
 | `tools/`    | Tool bindings: the make include, synthesis script and tool notes |
 
 The tool of each step and its version are given in `tools/README.rst`.
@@ -217,7 +217,7 @@ with a line `N passed, N failed`. Each step covers every block.
 
 | Command        | Step | In CI |
 |----------------|------|-------|
-| `make lint`    | Verilator `-Wall` and slang on both builds of each block, and a check that the interference block's weight table matches its generator | yes |
+| `make lint`    | Verilator `-Wall` and slang on both builds of each block, a check that the interference block's weight table matches its generator, and a check that every RTL file equals the formatter's output with the settings in `lint/format.flags` | yes |
 | `make test`    | The sequencer's top-level, cascade synchronizer and chain regressions, the engine's main, convergence and integration regressions, the interference block's main, scene and integration regressions, and the unit benches of its registers, input and detection, store and mask, output and RAM wrapper, on both builds, with the proved properties bound into the runs and short runs of every bench from a random initial state | yes |
 | `make elab`    | Elaboration check of both builds of each block: no unintended latch, loop, undriven or multiply driven net | yes |
 | `make mutants` | 30 one-line RTL mutants of each block (deliberate test bugs, applied to copies), each against its test | yes |
@@ -331,5 +331,4 @@ hour.
 | The small build's GAP of 40 joins separate bursts up to 40 vectors apart | Its detection with tones needs it (98.96% at GAP 24, 99.11% at 40, worst of ten seeds), beyond the longest hole of 19 vectors inside one burst. |
 | The rim_bridge test's check that GAP 0 leaves holes rests on 2 holed bursts in the small build | Its window of PRE + POST + 1 = 15 vectors closes most holes by itself, so another seed of the scene could leave none and fail the check with nothing wrong. |
 | The interference stream proof runs at DELAY 7, so it covers the bridge only for gaps up to 8 | A look-ahead of the full 63 vectors does not fit a proof at this size. The rim bench's bridge tests check GAP up to 63 at full size. |
-| Most RTL files written after the first sequencer units differ from the formatter's default output | They align declarations and values in columns by hand, which the formatter undoes. Changed lines are kept whole, but whole files were not reformatted, because that would also move the lines that the mutant tables and coverage exclusions name. |
 | The register-file macro's pins are taken as ren_in and wen_in active high and wmask_in bits of one writing | The platform's Liberty file does not state the polarity and it ships no simulation model, so the model in `dv/models` follows that reading. |
