@@ -384,12 +384,8 @@ module fw_txrx
   else $error("fw_txrx: output left on after flush");
 
   for (genvar t = 0; t < NUM_TX; t++) begin : g_phase_check
-    logic [PHASE_W-1:0] phase;
-
-    assign phase = o_tx_phase[t];
-
     a_phase_stable :
-    assert property (@(posedge gclk) disable iff (!i_rst_n) phase != $past(phase) |-> !o_tx_en[t])
+    assert property (@(posedge gclk) disable iff (!i_rst_n) $changed(o_tx_phase[t]) |-> !o_tx_en[t])
     else $error("fw_txrx: phase of transmitter %0d changed while enabled", t);
   end
 `endif
