@@ -312,13 +312,13 @@ that pass, is given in the following table. Every cover point is hit.
    ======= ============ ======= ============ ========
    Unit    Lines        Share   Branches     Share
    ======= ============ ======= ============ ========
-   cfg     649/654      99.2%   736/744      98.9%
+   cfg     648/653      99.2%   735/743      98.9%
    csync   421/421      100.0%  492/492      100.0%
    lib     34/34        100.0%  48/48        100.0%
    pwr     195/196      99.5%   234/236      99.2%
    ramp    127/128      99.2%   151/153      98.7%
-   sched   286/286      100.0%  329/329      100.0%
-   tbase   85/85        100.0%  94/94        100.0%
+   sched   288/288      100.0%  331/331      100.0%
+   tbase   84/84        100.0%  93/93        100.0%
    top     12/12        100.0%  12/12        100.0%
    txrx    97/101       96.0%   119/124      96.0%
    total   1906/1917    99.4%   2215/2232    99.2%
@@ -430,7 +430,7 @@ following table. Each prints its figures as METRIC lines.
 ``make coverage`` measures the engine on its own RTL (``rtl/rlc``) over its
 three benches, with the cover points of ``dv/rlc/fw_rlc_cover.sv`` and the
 exclusions of ``lint/rlc_coverage_waivers``, each with its reason. The
-current figures are 100% of 987 lines and 100% of 1,121 branches after five
+current figures are 100% of 996 lines and 100% of 1,132 branches after five
 exclusions, and all 29 cover points hit (``make coverage``).
 
 The engine's 30 mutants are in ``dv/mutants/rlc_mutants.tsv``, drawn by the
@@ -716,7 +716,7 @@ table. The cover points are listed in the following table.
 rim bench, with these cover points and the exclusions of
 ``lint/rim_coverage_waivers``. Run over the 121 lines of the list, random
 starts included, with one build per test group, all runs passed, line
-coverage was 998 of 1,001 (99.7%), branch coverage 945 of 950 (99.5%), and
+coverage was 997 of 1,000 (99.7%), branch coverage 943 of 948 (99.5%), and
 all 53 cover points were hit, the three bridge points of the mask unit
 (``cp_bridge_sample``, ``cp_bridge_exact_gap`` and ``cp_bridge_cut_end``)
 among them. The missed lines and branches all lie in the register unit. The
@@ -1300,3 +1300,43 @@ After the change, lint, elaboration, the formal proofs and the regressions
 of the three blocks passed, and the proofs of the engine's mutants 5, 8 and
 14, whose files changed, were rerun with ``dv/mutants/equiv/prove`` and
 passed again.
+
+Every file under ``rtl/`` was then laid out by the formatter with the
+settings in ``lint/format.flags``, against revision ``dc13ff3``. Besides the
+spacing, some long statements were given a named bound or an intermediate net
+so that the formatter keeps them whole, and the engine's saturating add takes
+the upper byte of the FCW and its neighbours as one packed argument. The six
+builds passed as listed in the following table.
+
+.. table:: Equivalence with the RTL before it was formatted
+
+   ========= ============== ============== ==========
+   Build     Points         Proof time     Result
+   ========= ============== ============== ==========
+   large     309            40 s           Equivalent
+   small     123            33 s           Equivalent
+   rlc_large 240            12 s           Equivalent
+   rlc_small 111            11 s           Equivalent
+   rim_large 287            16 s           Equivalent
+   rim_small 107            16 s           Equivalent
+   ========= ============== ============== ==========
+
+The assertions changed as well, and the proofs do not compare them. The
+formatter splits a property that spans several lines at each ``$past`` or
+``$stable`` call, so every property was brought onto one line. The
+configuration unit and the interference block give their assertions a
+default clock and reset. The other units name the long terms of a property,
+or keep the value of the previous cycle in a register of the assertion
+region. These assertions ran in the regressions of the three blocks, which
+passed.
+
+Each mutant row was moved to the line that now holds its text. The
+formatter joined the statements of two rows onto one line (the engine's row
+13 and the interference block's row 21), and those rows now make the same
+change to the joined line. The proofs of the engine's mutants 5, 8, 12, 14
+and 26, whose files were all reformatted, were rerun with
+``dv/mutants/equiv/prove`` and passed again.
+
+The format step of ``make lint`` was checked on copies of the tree. It failed
+with the declarations of one file spaced out, with a syntax error in one
+file, and with the formatter missing from ``PATH``.

@@ -233,8 +233,8 @@ with a line `N passed, N failed`. Each step covers every block.
 
 The results below were measured on the current RTL, except those of `make
 synth` and `make pnr`. These were measured on the RTL before its widths were
-named, which `make equiv-base` proved equal to the current RTL in all six
-builds. Each result names the make target that produced it. The sequencer's
+named and before it was formatted. For each of the two changes, `make
+equiv-base` proved the netlists of all six builds equal to the RTL before it. Each result names the make target that produced it. The sequencer's
 results come first.
 
 | Target | Requirement | Measured | Make target |
@@ -249,6 +249,7 @@ results come first.
 | Routing | every net routed, no DRC violation | all nets routed, 0 router DRC violations, both builds | `make pnr` |
 | Equivalence of the routed netlist | proved | equivalent, both builds | `make pnr` |
 | Equivalence with the RTL before its widths were named (revision baa208c) | proved | equivalent, all six builds of the three blocks | `make equiv-base` |
+| Equivalence with the RTL before it was formatted (revision dc13ff3) | proved | equivalent, all six builds of the three blocks | `make equiv-base` |
 | Gate-level runs | pass | smoke test and reset from X pass on the synthesized and routed netlists, both builds | `make pnr` |
 | RTL line and branch coverage | 90% each | 99.4% of 1,917 lines, 99.2% of 2,232 branches, all 18 cover points hit | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) | every one killed, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
@@ -265,7 +266,7 @@ The calibration engine's results are listed below.
 | Nominal error over the calibrated span, two profiles interleaved, within 64 learning ramps | at least 20 dB lower | 34.4 dB (300 kHz loop), 27.5 dB (1 MHz), 28.9 dB (2 MHz), worst profile of each run | `make test` (rlc_conv_300k, rlc_conv_1m, rlc_conv_2m) |
 | 1,000 learning ramps with measurement noise | stay converged, no node saturates | 25.5 dB at the worst checkpoint, NSAT_COUNT 0 | `make test` (rlc_conv_noise) |
 | Large sequencer driving the engine through its tag | 20 dB as above | 26.7 dB (idles of one and two ticks), 26.6 dB with one-tick idles between profiles | `make test` (rlc_int_conv, rlc_int_b2b) |
-| RTL line and branch coverage | 90% each | 100% of 987 lines, 100% of 1,121 branches, all 29 cover points hit | `make coverage` |
+| RTL line and branch coverage | 90% each | 100% of 996 lines, 100% of 1,132 branches, all 29 cover points hit | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) | every one killed, at most two waived | 23 of 30 killed, 5 proved equivalent, 2 waived with their reasons | `make mutants` |
 | Formal proofs at small sizes | proved | 4 of 4 proved by k-induction (FIFO at depth 40, table bound, playback contract, learning node order) | `make formal` |
 | Routed timing at 600 MHz, large build | no negative slack | setup +196.4 ps (WC), +429.2 ps (BC); hold +49.2 ps (WC), +14.7 ps (BC) | `make pnr` |
@@ -296,7 +297,7 @@ settings of section 11.
 | 1,000 back-to-back chirps at one vector a cycle | no vector lost, equal to the model | 510,812 vectors, none lost, bit-exact, both builds | `make test` (rim_scene rim_throughput) |
 | Large sequencer's ADC window and strobe driving the block, profile change on every chirp | equal to the model | bit-exact and on the ready rule at ADC_DIV 1, 2 and 3 (55,296, 34,560 and 27,648 vectors) | `make test` (rim_int_div1, rim_int_div2, rim_int_div3) |
 | Level lock after a step up of the signal with LEVEL_CARRY | ended by the STARVE rule | masked vectors per chirp 1,024, 14, then 0 (large) and 1,024, 18, then 0 (small) | `make test` (rim_scene rim_level_step) |
-| RTL line and branch coverage | 90% each | 99.7% of 1,001 lines, 99.5% of 950 branches, all 53 cover points hit | `make coverage` |
+| RTL line and branch coverage | 90% each | 99.7% of 1,000 lines, 99.5% of 948 branches, all 53 cover points hit | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) | every one killed, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
 | Formal proofs at small sizes | proved | 2 of 2 proved by k-induction: the store's launch order, data, held count and drain bound at a 16-vector store, and at the top level (NUM_RX 2, DEPTH 16, DELAY 7, APPLY_GAP 32) nothing lost, duplicated or reordered, one output a cycle, the latency bound from the close, no vector processed with a replaced settings copy and no bridge past a chirp's end | `make formal` |
 | Routed timing at 600 MHz, large build | no negative slack | setup +74.9 ps (WC), +348.6 ps (BC); hold +36.2 ps (WC), +11.5 ps (BC) | `make pnr` |
@@ -324,7 +325,7 @@ hour.
 | The gate-level runs are zero-delay, with one test each | No timing-annotated simulation is run. |
 | The engine's node 0 settles near 39,000 FCW units in the convergence tests, past the 16-bit range of `i_err` | The error saturates at ramp starts, before the span the figure measures. The tests scale their sweep rates with the loop bandwidth to stay inside the range. |
 | The engine's learning is stable only for LEAD a little above the PLL's pure delay (about 55 cycles in the model); LEAD 110 diverges with the 2 MHz loop | A property of the learning rule with the PLL model, documented in the engine's specification, section 10. The tests use settings inside the stable range. |
-| Five of the engine's mutants are excused as equivalent on proofs with eqy (`dv/mutants/equiv/prove`), which `make mutants` does not rerun | The proofs run from reset with SymbiYosys's PDR engine and take minutes each. Those of mutants 5, 8 and 14, whose files changed when their widths were named, were rerun and pass. The team's equivalence checker refuses a word-level reference as its second design, so it cannot compare two RTL versions without synthesis between them. Two further mutants, 6 and 10, are waived: both change a reset value that is loaded before it is read, but their proofs at the engine's top did not finish. |
+| Five of the engine's mutants are excused as equivalent on proofs with eqy (`dv/mutants/equiv/prove`), which `make mutants` does not rerun | The proofs run from reset with SymbiYosys's PDR engine and take minutes each. All five were rerun and pass after the RTL was formatted. The team's equivalence checker refuses a word-level reference as its second design, so it cannot compare two RTL versions without synthesis between them. Two further mutants, 6 and 10, are waived: both change a reset value that is loaded before it is read, but their proofs at the engine's top did not finish. |
 | An engine table access always takes at least 4 wait states | Within the specification's 2 to 16, because the request is registered before the RAM. |
 | The interference block's tone loss where bursts cover at most 5% of a chirp is 4.9 dB (large) and 3.7 dB (small) at worst, against 1.5 dB | The 20 to 40 dB leakage line is zeroed with the masked samples and spreads into weak tones at low beat frequencies. Two attempts with the bridge: narrow windows lowered the mean loss from 0.8 to 0.54 dB and the loss of a tone alone from 2.5 to 1.7 dB (large), while the worst, which varies from 3.2 to 4.9 dB over six seeds, stayed; TAPER 32 lowered the worst to 3.3 dB on the list seed but raised the mean. A mask equal to each burst's own extent still loses 3.3 to 5.7 dB in a C model of the scene, so no setting meets the target with zeroing. The earlier default settings gave 3.8 dB (large) on the same seed. |
 | The interference block's small build meets its detection and false-masking targets with thin margins: 99.11% detection with tones and 0.086% false masking on its worst of ten seeds, and in rim_detect one burst channel of 1,920 with tones, 15 to 20 dB above the clean high-passed rms, has none of its strong samples masked | One vote of two channels with THR_MULT 44 is the only set found that meets both targets. With two votes no set did (98.33% with tones at 0.099% false masking at best). |
