@@ -332,4 +332,7 @@ hour.
 | The small build's GAP of 40 joins separate bursts up to 40 vectors apart | Its detection with tones needs it (98.96% at GAP 24, 99.11% at 40, worst of ten seeds), beyond the longest hole of 19 vectors inside one burst. |
 | The rim_bridge test's check that GAP 0 leaves holes rests on 2 holed bursts in the small build | Its window of PRE + POST + 1 = 15 vectors closes most holes by itself, so another seed of the scene could leave none and fail the check with nothing wrong. |
 | The interference stream proof runs at DELAY 7, so it covers the bridge only for gaps up to 8 | A look-ahead of the full 63 vectors does not fit a proof at this size. The rim bench's bridge tests check GAP up to 63 at full size. |
+| Parameter and localparam declarations are not aligned in columns | The formatter never aligns them, and `make lint` takes its output as the layout of every RTL file. |
+| The format step of `make lint` checks the RTL alone | The testbenches and the formal property files are not checked, and several of them turn the formatter off around tables of assertions and constants. |
+| Assertions are written in two ways to stay on one line | The configuration unit and the interference block give their assertions a default clock and reset. The other units name long terms, or keep the previous cycle's value in a register of the assertion region in place of `$past` and `$stable`. The equivalence proofs do not cover assertions. These ran in the regressions and the coverage simulations, which pass. |
 | The register-file macro's pins are taken as ren_in and wen_in active high and wmask_in bits of one writing | The platform's Liberty file does not state the polarity and it ships no simulation model, so the model in `dv/models` follows that reading. |
