@@ -482,11 +482,11 @@ module fw_sched
 `ifndef SYNTHESIS
   logic        [FT_W-1:0] last_end_r;
   logic                   last_end_known_r;
-  logic                   rst_n_prev_r;
-  logic        [FT_W-1:0] ft_prev_r;
-  logic        [FT_W-1:0] fs_lead_prev_r;
-  chirp_desc_t            desc_prev_r;
-  wake_desc_t             wake_prev_r;
+  logic                   rst_n_prev_q;
+  logic        [FT_W-1:0] ft_prev_q;
+  logic        [FT_W-1:0] fs_lead_prev_q;
+  chirp_desc_t            desc_prev_q;
+  wake_desc_t             wake_prev_q;
 
   logic                   desc_stall;
   logic                   desc_held;
@@ -510,22 +510,22 @@ module fw_sched
   // Last-cycle values, used in place of $past and $stable to keep each
   // property on one line
   always_ff @(posedge i_clk) begin
-    rst_n_prev_r   <= i_rst_n;
-    ft_prev_r      <= o_ft;
-    fs_lead_prev_r <= i_fs_lead;
-    desc_prev_r    <= o_desc;
-    wake_prev_r    <= o_wake;
+    rst_n_prev_q   <= i_rst_n;
+    ft_prev_q      <= o_ft;
+    fs_lead_prev_q <= i_fs_lead;
+    desc_prev_q    <= o_desc;
+    wake_prev_q    <= o_wake;
   end
 
   assign desc_stall  = o_desc_valid && !i_desc_ready && !o_flush;
-  assign desc_held   = o_desc_valid && (o_desc === desc_prev_r);
+  assign desc_held   = o_desc_valid && (o_desc === desc_prev_q);
   assign wake_stall  = o_wake_valid && !i_wake_ready && !o_flush && !notice_r;
-  assign wake_held   = o_wake_valid && (o_wake === wake_prev_r);
+  assign wake_held   = o_wake_valid && (o_wake === wake_prev_q);
   assign order_check = desc_accept && last_end_known_r;
   assign start_gap   = o_desc.t_start - last_end_r;
-  assign ft_loaded   = (o_ft == FT_W'(1) - fs_lead_prev_r);
-  assign ft_free_run = rst_n_prev_r && !i_fs_notice;
-  assign ft_stepped  = (o_ft == ft_prev_r + 1'b1);
+  assign ft_loaded   = (o_ft == FT_W'(1) - fs_lead_prev_q);
+  assign ft_free_run = rst_n_prev_q && !i_fs_notice;
+  assign ft_stepped  = (o_ft == ft_prev_q + 1'b1);
 
   a_desc_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_stall |=> desc_held)

@@ -363,16 +363,16 @@ module fw_rlc_learn_update
   else $error("fw_rlc_learn_update: windows closing closer than four cycles");
 
   // acc_has_r of WRITE_DELAY cycles before
-  logic [WRITE_DELAY-1:0] has_delay_r;
+  logic [WRITE_DELAY-1:0] has_delay_q;
 
   always_ff @(posedge i_clk) begin
-    has_delay_r <= {has_delay_r[WRITE_DELAY-2:0], acc_has_r};
+    has_delay_q <= {has_delay_q[WRITE_DELAY-2:0], acc_has_r};
   end
 
   a_write_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && i_close ##1 i_rst_n [*WRITE_DELAY-1] |=>
-      (o_wr.valid == has_delay_r[WRITE_DELAY-1]))
+      (o_wr.valid == has_delay_q[WRITE_DELAY-1]))
   else $error("fw_rlc_learn_update: node write off its cycle");
 
   logic below_limit;

@@ -658,24 +658,24 @@ module fw_rlc_play
   else $error("fw_rlc_play: update without an output four cycles later");
 
   // Update flags and word of RLC_OUT_LAT cycles before
-  logic [RLC_OUT_LAT-1:0]                valid_delay_r;
-  logic [RLC_OUT_LAT-1:0]                apply_delay_r;
-  logic [RLC_OUT_LAT-1:0][RLC_FCW_W-1:0] fcw_delay_r;
+  logic [RLC_OUT_LAT-1:0]                valid_delay_q;
+  logic [RLC_OUT_LAT-1:0]                apply_delay_q;
+  logic [RLC_OUT_LAT-1:0][RLC_FCW_W-1:0] fcw_delay_q;
 
   always_ff @(posedge i_clk) begin
-    valid_delay_r <= {valid_delay_r[RLC_OUT_LAT-2:0], i_fcw_valid};
-    apply_delay_r <= {apply_delay_r[RLC_OUT_LAT-2:0], apply_upd};
-    fcw_delay_r   <= {fcw_delay_r[RLC_OUT_LAT-2:0], i_fcw};
+    valid_delay_q <= {valid_delay_q[RLC_OUT_LAT-2:0], i_fcw_valid};
+    apply_delay_q <= {apply_delay_q[RLC_OUT_LAT-2:0], apply_upd};
+    fcw_delay_q   <= {fcw_delay_q[RLC_OUT_LAT-2:0], i_fcw};
   end
 
   a_out_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fcw_valid |-> valid_delay_r[RLC_OUT_LAT-1])
+    o_fcw_valid |-> valid_delay_q[RLC_OUT_LAT-1])
   else $error("fw_rlc_play: output without an update four cycles earlier");
 
   a_pass_unchanged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fcw_valid && !apply_delay_r[RLC_OUT_LAT-1] |-> o_fcw == fcw_delay_r[RLC_OUT_LAT-1])
+    o_fcw_valid && !apply_delay_q[RLC_OUT_LAT-1] |-> o_fcw == fcw_delay_q[RLC_OUT_LAT-1])
   else $error("fw_rlc_play: word of an unapplied update changed");
 
   a_first_node :

@@ -588,15 +588,15 @@ module fw_rlc_regs
   else $error("fw_rlc_regs: APB master dropped or changed a transfer");
 
   // Table request of the cycle before
-  rlc_apb_table_req_t table_last_r;
+  rlc_apb_table_req_t table_last_q;
 
   always_ff @(posedge i_clk) begin
-    table_last_r <= o_table;
+    table_last_q <= o_table;
   end
 
   a_table_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_table.req && !i_table_ack |=> o_table.req && (o_table == table_last_r))
+    o_table.req && !i_table_ack |=> o_table.req && (o_table == table_last_q))
   else $error("fw_rlc_regs: table request changed before its acknowledge");
 
   a_ack_requested :
@@ -612,19 +612,19 @@ module fw_rlc_regs
   else $error("fw_rlc_regs: o_irq does not follow IRQ_STATUS and IRQ_EN");
 
   // Reset, shadow copy and register write of the cycle before
-  logic        reset_last_r;
-  rlc_shadow_t shadow_last_r;
-  logic        write_last_r;
+  logic        reset_last_q;
+  rlc_shadow_t shadow_last_q;
+  logic        write_last_q;
 
   always_ff @(posedge i_clk) begin
-    reset_last_r  <= i_rst_n;
-    shadow_last_r <= o_shadow;
-    write_last_r  <= reg_write;
+    reset_last_q  <= i_rst_n;
+    shadow_last_q <= o_shadow;
+    write_last_q  <= reg_write;
   end
 
   a_shadow_on_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    reset_last_r && (o_shadow != shadow_last_r) |-> write_last_r)
+    reset_last_q && (o_shadow != shadow_last_q) |-> write_last_q)
   else $error("fw_rlc_regs: shadow copy changed outside a register write");
 
   a_residual_on_retire :

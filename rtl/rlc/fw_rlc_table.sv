@@ -324,7 +324,7 @@ module fw_rlc_table
 
   logic                  pending;
   logic [           3:0] ram_users;
-  logic [RAM_ADDR_W-1:0] read_addr_r;
+  logic [RAM_ADDR_W-1:0] read_addr_q;
   logic                  read_in_build;
   logic                  write_in_build;
 
@@ -335,7 +335,7 @@ module fw_rlc_table
 
   // Playback read address of the cycle before
   always_ff @(posedge i_clk) begin
-    read_addr_r <= i_rd_addr[RAM_ADDR_W-1:0];
+    read_addr_q <= i_rd_addr[RAM_ADDR_W-1:0];
   end
 
   a_apb_held :
@@ -348,7 +348,7 @@ module fw_rlc_table
 
   a_read_not_delayed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_valid |=> ram_ce_r && !ram_we_r && (ram_addr_r == read_addr_r))
+    i_rd_valid |=> ram_ce_r && !ram_we_r && (ram_addr_r == read_addr_q))
   else $error("fw_rlc_table: playback read delayed");
 
   a_no_read_in_clear :
