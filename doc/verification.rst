@@ -332,7 +332,9 @@ of the design, memories included, over a window of 6,000 cycles of quiet deep
 idle. ``dv/bin/toggle_rate`` counts the bit toggles of the flops (names
 ending in ``_r``) in that window and fails the run at a share of 2% or more
 per cycle. The RAM macro model is left out, because its memory is not a
-flop. The measured shares are 0.060% in the large build and 0.052% in the
+flop. Most registers that serve only assertions end in ``_q`` and are not
+counted, but a few in the scheduler, the ramp and the event sequencer end in
+``_r`` and are. The measured shares are 0.060% in the large build and 0.052% in the
 small one.
 
 4 Calibration Engine
