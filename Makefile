@@ -210,7 +210,8 @@ COV_CFLAGS_rim   := -O0
 # coroutine that the C++ compiler takes many minutes over. Each dispatch task
 # run_test_<group> names a group and its tests.
 COV_GROUPS_top   := dv/tb/fw_tb_tests.svh dv/tb/fw_tb_tests_pwr.svh \
-                    dv/tb/fw_tb_tests_time.svh dv/tb/fw_tb_tests_cover.svh
+                    dv/tb/fw_tb_tests_time.svh dv/tb/fw_tb_tests_cover.svh \
+                    dv/tb/fw_tb_tests_run.svh
 COV_GROUPS_rim   := dv/rim/fw_rim_tb_tests.svh dv/rim/fw_rim_tb_tests_stream.svh \
                     dv/rim/fw_rim_tb_tests_apply.svh dv/rim/fw_rim_tb_tests_gap.svh
 COV_DEFINE       = +define+FW_TB_GROUP_{group}

@@ -709,10 +709,13 @@ module tb_top
 `ifndef FW_TB_GROUP_PWR
 `ifndef FW_TB_GROUP_TIME
 `ifndef FW_TB_GROUP_COVER
+`ifndef FW_TB_GROUP_RUN
   `define FW_TB_GROUP_CHIRP
   `define FW_TB_GROUP_PWR
   `define FW_TB_GROUP_TIME
   `define FW_TB_GROUP_COVER
+  `define FW_TB_GROUP_RUN
+`endif
 `endif
 `endif
 `endif
@@ -722,6 +725,7 @@ module tb_top
   `include "fw_tb_tests_pwr.svh"
   `include "fw_tb_tests_time.svh"
   `include "fw_tb_tests_cover.svh"
+  `include "fw_tb_tests_run.svh"
 
   task automatic run_test(input string name);
     bit found;
@@ -737,6 +741,9 @@ module tb_top
 `endif
 `ifdef FW_TB_GROUP_COVER
     if (!found) run_test_cover(name, found);
+`endif
+`ifdef FW_TB_GROUP_RUN
+    if (!found) run_test_run(name, found);
 `endif
     if (!found) fail($sformatf("unknown test %s in this build", name));
   endtask
