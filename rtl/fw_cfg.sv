@@ -30,6 +30,7 @@ module fw_cfg
 
   // Active configuration
   output cfg_t                        o_cfg,
+  output cfg_t                        o_cfg_next,
   output profile_t [MAX_PROFILES-1:0] o_profiles,
 
   // Chirp table read port
@@ -324,6 +325,9 @@ module fw_cfg
     .o_subframe_word  (subframe_word),
     .o_profile_word   (profile_word)
   );
+
+  // The active copy of the next cycle, for values captured in a swap cycle
+  assign o_cfg_next = swap ? cfg_shadow : o_cfg;
 
   // ==========================================================================
   // Commit and swap

@@ -12,6 +12,7 @@ module fw_csync
   input  logic                              i_rst_n,
   input  logic                              i_cen_round,
   input  csync_cfg_t                        i_cfg,
+  input  csync_cfg_t                        i_cfg_next,
   input  logic                              i_start_req,
   input  logic                              i_frame_busy,
   input  logic                              i_flush,

@@ -65,6 +65,7 @@ module fw_rcs_top
   // ==========================================================================
 
   cfg_t                              cfg;
+  cfg_t                              cfg_next;
   profile_t      [ MAX_PROFILES-1:0] profiles;
 
   logic                              tbl_rd;
@@ -154,6 +155,7 @@ module fw_rcs_top
     .o_pslverr     (o_pslverr),
     .o_irq         (o_irq),
     .o_cfg         (cfg),
+    .o_cfg_next    (cfg_next),
     .o_profiles    (profiles),
     .i_tbl_rd      (tbl_rd),
     .i_tbl_addr    (tbl_addr),
@@ -201,6 +203,7 @@ module fw_rcs_top
     .i_rst_n           (i_rst_n),
     .i_cen             (cen_sched),
     .i_cfg             (cfg),
+    .i_cfg_next        (cfg_next),
     .i_profiles        (profiles),
     .o_tbl_rd          (tbl_rd),
     .o_tbl_addr        (tbl_addr),
@@ -296,6 +299,7 @@ module fw_rcs_top
     .i_rst_n        (i_rst_n),
     .i_cen_round    (cen_round),
     .i_cfg          (cfg.csync),
+    .i_cfg_next     (cfg_next.csync),
     .i_start_req    (start_req),
     .i_frame_busy   (frame_busy),
     .i_flush        (flush),

@@ -15,6 +15,7 @@ module fw_sched
   // Only the frame, sub-frame, transmit and cascade fields are read here
   /* verilator lint_off UNUSEDSIGNAL */
   input  cfg_t                             i_cfg,
+  input  cfg_t                             i_cfg_next,
   /* verilator lint_on UNUSEDSIGNAL */
   input  profile_t      [MAX_PROFILES-1:0] i_profiles,
   output logic                             o_tbl_rd,
