@@ -76,6 +76,7 @@ module tb_csync
     .i_rst_n        (rst_n),
     .i_cen_round    (cen_round),
     .i_cfg          (cfg),
+    .i_cfg_next     (cfg),
     .i_start_req    (start_req),
     .i_frame_busy   (frame_busy),
     .i_flush        (1'b0),
