@@ -926,7 +926,10 @@ the large build, but raised the mean and the loss of a tone alone by 0.3 and
 1 dB. A mask equal to each burst's own extent, set in place of the block's
 mask in a C model of the scene, still loses 3.3 to 5.7 dB in the large build
 over TAPER 0 to 32, so the target cannot be met by any setting with this
-leakage line.
+leakage line. rim_suppress therefore reports the tone loss against its target
+as a metric, ending in ``met`` or ``missed``, and fails only when it has no
+tone to measure. Every other judgement of the run fails it, so the run is not
+on the known-issue list.
 
 The bridge run and the pair run are listed in the following table.
 

@@ -327,7 +327,7 @@ hour.
 | The engine's learning is stable only for LEAD a little above the PLL's pure delay (about 55 cycles in the model); LEAD 110 diverges with the 2 MHz loop | A property of the learning rule with the PLL model, documented in the engine's specification, section 10. The tests use settings inside the stable range. |
 | Five of the engine's mutants are excused as equivalent on proofs with eqy (`dv/mutants/equiv/prove`), which `make mutants` does not rerun | The proofs run from reset with SymbiYosys's PDR engine and take minutes each. All five were rerun and pass after the RTL was formatted. The team's equivalence checker refuses a word-level reference as its second design, so it cannot compare two RTL versions without synthesis between them. Two further mutants, 6 and 10, are waived: both change a reset value that is loaded before it is read, but their proofs at the engine's top did not finish. |
 | An engine table access always takes at least 4 wait states | Within the specification's 2 to 16, because the request is registered before the RAM. |
-| The interference block's tone loss where bursts cover at most 5% of a chirp is 4.9 dB (large) and 3.7 dB (small) at worst, against 1.5 dB | The 20 to 40 dB leakage line is zeroed with the masked samples and spreads into weak tones at low beat frequencies. Two attempts with the bridge: narrow windows lowered the mean loss from 0.8 to 0.54 dB and the loss of a tone alone from 2.5 to 1.7 dB (large), while the worst, which varies from 3.2 to 4.9 dB over six seeds, stayed; TAPER 32 lowered the worst to 3.3 dB on the list seed but raised the mean. A mask equal to each burst's own extent still loses 3.3 to 5.7 dB in a C model of the scene, so no setting meets the target with zeroing. The earlier default settings gave 3.8 dB (large) on the same seed. |
+| The interference block's tone loss where bursts cover at most 5% of a chirp is 4.9 dB (large) and 3.7 dB (small) at worst, against 1.5 dB | The 20 to 40 dB leakage line is zeroed with the masked samples and spreads into weak tones at low beat frequencies. Two attempts with the bridge: narrow windows lowered the mean loss from 0.8 to 0.54 dB and the loss of a tone alone from 2.5 to 1.7 dB (large), while the worst, which varies from 3.2 to 4.9 dB over six seeds, stayed; TAPER 32 lowered the worst to 3.3 dB on the list seed but raised the mean. A mask equal to each burst's own extent still loses 3.3 to 5.7 dB in a C model of the scene, so no setting meets the target with zeroing. The earlier default settings gave 3.8 dB (large) on the same seed. The rim_suppress run reports this figure against its target without failing on it, and every other judgement of the run (floor, tones, control, scene range, output vectors) fails it. |
 | The interference block's small build meets its detection and false-masking targets with thin margins: 99.11% detection with tones and 0.086% false masking on its worst of ten seeds, and in rim_detect one burst channel of 1,920 with tones, 15 to 20 dB above the clean high-passed rms, has none of its strong samples masked | One vote of two channels with THR_MULT 44 is the only set found that meets both targets. With two votes no set did (98.33% with tones at 0.099% false masking at best). |
 | The small build's GAP of 40 joins separate bursts up to 40 vectors apart | Its detection with tones needs it (98.96% at GAP 24, 99.11% at 40, worst of ten seeds), beyond the longest hole of 19 vectors inside one burst. |
 | The rim_bridge test's check that GAP 0 leaves holes rests on 2 holed bursts in the small build | Its window of PRE + POST + 1 = 15 vectors closes most holes by itself, so another seed of the scene could leave none and fail the check with nothing wrong. |
