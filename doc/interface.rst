@@ -806,7 +806,9 @@ Deep idle ends on any of the following wake events:
 
 ``o_deep_idle`` is low from the cycle after the wake event. The period timer
 ends deep idle on its own, so that ``o_deep_idle`` is low from the cycle
-DEEP_IDLE_MIN cycles before the timer's request (6.5).
+DEEP_IDLE_MIN cycles before the timer's request (6.5). A DEEP_IDLE_MIN changed
+by a swap is used from the second cycle after the swap, one cycle after the
+rest of the active copy (5.2).
 
 The clocking in deep idle is listed in the following table. The units keep
 their state and every output holds its value.
@@ -1024,15 +1026,16 @@ A measurement round sends 64 probes down every hop of the chain and measures
 each hop in both directions. The master starts ROUNDS rounds back to back on
 CTRL.ROUND and, with AUTO_ROUND set, after every frame end (FT = FE). A
 request for rounds made while a frame is pending or running, or while rounds
-run, is held and acted on in the first cycle s in which no frame is pending
-or running, no frame-start request is accepted and no round runs. ROUNDS = 0
-starts no round. Round i (from 0) of the master has the reference instant
-R0(i) = s + 32 + 2176 x i. A slave starts a round when it decodes a ROUND
-while no round runs and no frame is pending or running on it. Its reference
-instant g_R is the ROUND's arrival snapped to the master grid as for an FS
-(9.6), and lies 32k cycles after R0(i) on device k. A ROUND decoded on a
-slave while a frame is pending or running is ignored, is not forwarded and
-raises CSYNC_ERROR.
+run, is held and acted on in the first cycle s in which no frame is pending or
+running, no frame-start request is accepted and no round runs. A request held
+over the last round of the master is therefore acted on in its round-end
+cycle, s = g_R + 2112. ROUNDS = 0 starts no round. Round i (from 0) of the
+master has the reference instant R0(i) = s + 32 + 2176 x i. A slave starts a
+round when it decodes a ROUND while no round runs and no frame is pending or
+running on it. Its reference instant g_R is the ROUND's arrival snapped to the
+master grid as for an FS (9.6), and lies 32k cycles after R0(i) on device k. A
+ROUND decoded on a slave while a frame is pending or running is ignored, is
+not forwarded and raises CSYNC_ERROR.
 
 The events of a round on device k are listed in the following table,
 relative to g_R (R0(i) on the master). Probe j is numbered 0 to 63.
@@ -1065,15 +1068,15 @@ average to it, and the mean launch lies 1/1024 cycle early for
 The error has zero mean over the hops of a chain. Note that odd offsets
 alone (2i + 1 for every i) would put every odd value 1/1024 cycle late.
 
-A slave asserts ``o_up_echo_en`` from cycle v + 4 after its ROUND (9.3)
-through cycle g_R + 2112, or until the round is aborted. A master with LAST
-set launches nothing but still runs the round timing and raises CSYNC_DONE
-at every round end. ROUND_ACTIVE is high on the master from s + 1 until the end of
-its last round, and on a slave from cycle v + 4 until its round end.
-``o_done``, and ``o_error`` for a failed round, pulse in cycle g_R + 2112.
-ROUND_ACTIVE and ``o_up_echo_en`` are low from the cycle after the round end,
-or after the abort cycle (v + 3 of the FS on a slave, r on the master). On the
-master a dropped request of cycle r pulses the overrun in cycle r + 1.
+A slave asserts ``o_up_echo_en`` from cycle v + 4 after its ROUND (9.3). A
+master with LAST set launches nothing but still runs the round timing and
+raises CSYNC_DONE at every round end. ROUND_ACTIVE is high on the master from
+s + 1, and on a slave from cycle v + 4. ``o_done``, and ``o_error`` for a
+failed round, pulse in cycle g_R + 2112. ROUND_ACTIVE is low from the
+round-end cycle (of the last round on the master), ``o_up_echo_en`` from the
+cycle after it. Both are low from the cycle after the abort cycle (v + 3 of
+the FS on a slave, r on the master). On the master a dropped request of cycle
+r pulses the overrun in cycle r + 1.
 
 A frame-start request accepted on the master, or an FS decoded on a slave,
 aborts the round at once. Every device drops its partial sums, its error
@@ -1395,10 +1398,11 @@ Requests that meet on one resource resolve as listed in the following table.
 13 Reset
 ========
 
-While ``i_rst_n`` is low, ``o_pready`` is low, every enable, request and
+From the first clock edge with ``i_rst_n`` low, every enable, request and
 strobe output is low, ``o_fcw``, ``o_fcw_start``, ``o_fcw_ramp``,
 ``o_fcw_profile``, ``o_tx_phase``, ``o_dn_code`` and ``o_fs_code`` are zero
-and the link inputs are ignored. After
-reset every register has its reset value, the chirp table is cleared (5.4)
-and the block is idle. The first register access after reset is served with
-the usual two wait states, and a table access waits for the clear.
+and the link inputs are ignored. ``o_pready`` is low from the first reset
+cycle (3.1). After reset every register has its reset value, the chirp table
+is cleared (5.4) and the block is idle. The first register access after reset
+is served with the usual two wait states, and a table access waits for the
+clear.
