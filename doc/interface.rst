@@ -80,7 +80,7 @@ driven from flops.
    o_pready         out    1              APB ready
    o_pslverr        out    1              APB error, valid with o_pready
    o_irq            out    1              Interrupt, level, active high
-   i_trigger        in     1              External frame trigger, asynchronous, rising edge
+   i_trigger        in     1              External frame trigger, asynchronous, rising edge (6.2)
    o_fcw            out    32             Frequency control word to the PLL modulator
    o_fcw_valid      out    1              One-cycle strobe, once per tick while a frame runs
    o_fcw_start      out    1              The update is the ramp start load at R(n) (7.1)
@@ -277,7 +277,8 @@ The STATUS bits are listed in the following table.
    0   RUN_ACTIVE     A run is active (6.1)
    1   FRAME_PENDING  A frame-start request was accepted and FT = 0 is ahead
    2   FRAME_ACTIVE   A frame is running (6.1)
-   3   STOP_PENDING   STOP was given and the run has not ended
+   3   STOP_PENDING   STOP was given and the run has not ended, 1 from the
+                      second cycle after the command cycle (6.6)
    4   COMMIT_BUSY    A commit check or a swap is pending (5.2)
    5   SWAP_PENDING   The check passed and the swap waits (5.3)
    6   TABLE_BUSY     The table clear or mirror runs (5.4)
@@ -441,11 +442,12 @@ scheduler read that it meets.
 
 A frame-start request comes from software (CTRL.START with SRC_SW), from a
 rising edge of ``i_trigger`` (with SRC_TRIG), from the period timer, or on a
-slave from an FS symbol (9). A request is accepted when no frame is running
-or pending. Otherwise it is dropped, OVERRUN_COUNT is incremented and
-TRIG_OVERRUN is raised. A request from a disabled source is ignored. On a
-slave only FS symbols start frames, and software and trigger requests are
-ignored.
+slave from an FS symbol (9). A request is accepted when no frame is running or
+pending. Otherwise it is dropped, OVERRUN_COUNT is incremented and
+TRIG_OVERRUN is raised. Requests of several sources in one cycle count as one
+request, which starts one frame or, when dropped, adds one to OVERRUN_COUNT. A
+request from a disabled source is ignored. On a slave only FS symbols start
+frames, and software and trigger requests are ignored.
 
 A frame is pending from the cycle after its request is accepted until FT = 0,
 and running from FT = 0 until its end at FT = FE (6.4), inclusive.
@@ -454,11 +456,12 @@ A request in the cycle after FE is accepted.
 A run starts with a request accepted while no run is active, and is active
 until FRAME_COUNT frames of it have ended (FRAME_COUNT = 0 never ends it),
 or it is ended by STOP or ABORT. RUN_ACTIVE rises two cycles after the first
-request is accepted. FRAME_STATUS counts a frame from its FT = FE cycle and
-holds its value after the run. RUN_END is raised when a run ends: at FT = FE
-of its last frame together with FRAME_END, in the cycle after the flush for
-ABORT, and two cycles after the command cycle for a STOP that finds no frame
-running or pending.
+request is accepted and reads 0 from the FT = FE cycle of the run's last
+frame. FRAME_STATUS counts a frame from its FT = FE cycle, holds its value
+after the run and returns to 0 in the cycle in which RUN_ACTIVE rises.
+RUN_END is raised when a run ends: at FT = FE of its last frame together with
+FRAME_END, and two cycles after the command cycle for ABORT and for a STOP
+that finds no frame running or pending.
 
 6.2 Frame-Start Latency
 -----------------------
@@ -469,9 +472,13 @@ the guard of one probe slot (9.4). The request cycle r is:
 
 * for CTRL.START, the cycle after the ``o_pready`` cycle of the CTRL write;
 * for ``i_trigger``, three cycles after the first cycle in which the pin is
-  high after being low, for a pin driven synchronously to ``i_clk``;
+  high after being low, for a pin driven synchronously to ``i_clk``, and three
+  or four cycles after the cycle in which an asynchronous pin rises;
 * for the period timer, the cycle with PT = 4 x FRAME_PERIOD - (32 +
   FS_LATENCY) (6.5).
+
+``i_trigger`` must stay high for at least two cycles after a rising edge, and
+low for at least two cycles before the next one.
 
 On a slave at position k the frame starts at the master-grid instant
 T0 + FS_LATENCY (9.6).
@@ -513,32 +520,43 @@ N - 1. FRAME_START is raised at FT = 0 and FRAME_END at FT = FE.
 When FRAME_PERIOD is not zero, the period timer PT counts cycles from 0 at
 FT = 0 of each frame of a run. It issues a frame-start request at
 PT = 4 x FRAME_PERIOD - (32 + FS_LATENCY), so that frames start exactly
-4 x FRAME_PERIOD cycles apart. If that request is dropped because the frame
-is still running, PT keeps counting modulo 4 x FRAME_PERIOD and requests
-again one period later. Only a single device or the master has a period
-timer. The period timer stops when the run ends, when it has started
-FRAME_COUNT frames, or when STOP is given. A frame started by software or the
-trigger during a periodic run restarts PT at its FT = 0. The period timer
-runs only if FRAME_PERIOD was not zero at FT = 0 of the run's last frame.
+4 x FRAME_PERIOD cycles apart. If that request is dropped because the frame is
+still running, PT keeps counting modulo 4 x FRAME_PERIOD and requests again
+one period later. Only a single device or the master has a period timer. The
+period timer stops when the run ends, when FRAME_COUNT frames of the run have
+reached FT = 0, or when STOP is given. A frame started by software or the
+trigger during a periodic run restarts PT at its FT = 0. The period timer runs
+only if FRAME_PERIOD was not zero at FT = 0 of the run's last frame. After a
+swap between frames the request already scheduled keeps its cycle, and later
+requests use the new FRAME_PERIOD and FS_LATENCY.
 
 6.6 STOP and ABORT
 ------------------
 
 STOP ends the run at the end of the running or pending frame, or at once if
 neither exists. ABORT ends the run at once. Both take effect one cycle after
-the command cycle. A frame-start request accepted in the command cycle
-belongs to the run that STOP or ABORT ends, so START and STOP in one write
-play one frame and end the run, and START and ABORT in one write play
-nothing. Such a request starts no run: RUN_ACTIVE stays low, FRAME_STATUS
-keeps its value and RUN_END is raised only if a run was already active. A
-request accepted in the cycle after the command cycle starts a new run. A pending frame is cancelled and a
-running frame stops: from the second cycle after the command cycle
+the command cycle. A frame-start request accepted in the command cycle belongs
+to the run that STOP or ABORT ends, so START and STOP in one write play one
+frame and end the run, and START and ABORT in one write play nothing. Such a
+request starts no run: RUN_ACTIVE stays low, FRAME_STATUS keeps its value and
+RUN_END is raised only if a run was already active. A request accepted in the
+cycle after the command cycle starts a new run. A pending frame is cancelled
+and a running frame stops: from the second cycle after the command cycle
 ``o_tx_en``, ``o_rx_en``, ``o_adc_win`` and ``o_adc_sample`` are low,
 ``o_fcw_valid`` stays low and ``o_fcw`` holds its value. In the cycle after
-the command cycle the outputs show either the frame's values or the safe
-ones. An aborted frame raises no FRAME_END. A cancelled pending frame pulses
-no ``o_fs_strobe``. On a master an FS symbol already scheduled for launch is
-still sent, so in a chain ABORT is given to every device.
+the command cycle the outputs show either the frame's values or the safe ones.
+In that cycle the aborted frame may still write timestamps, count late events
+and raise power requests, and a request accepted in it makes a pending swap
+wait for the end of its frame (5.3), because a pending swap, the 16-cycle
+deep-idle count (8.6) and a held request for rounds (9.4) act only from the
+second cycle after the command cycle. An aborted frame raises no FRAME_END. A
+cancelled pending frame pulses no ``o_fs_strobe``. An ABORT whose command
+cycle is at FT = -1 lets the frame start (``o_fs_strobe``, FRAME_START) and
+then stops it as a running frame. An ABORT whose command cycle is at
+FT = FE - 1 lets the frame end normally at FE, with FRAME_END, FRAME_STATUS,
+RUN_END and the rounds of AUTO_ROUND. On a master an FS symbol already
+scheduled for launch is still sent, so in a chain ABORT is given to every
+device.
 
 7 Ramp Synthesizer
 ==================
@@ -799,7 +817,8 @@ round.
 Deep idle ends on any of the following wake events:
 
 * ``i_psel`` high;
-* a rising edge of the synchronized ``i_trigger``;
+* a rising edge of the synchronized ``i_trigger``, two cycles after the pin
+  rises, whether or not SRC_TRIG is set;
 * an edge seen by the upstream symbol receiver;
 * a frame-start notice, a pending or running frame or a round;
 * DEEP_IDLE_EN cleared or a PWR_FORCE bit set.
