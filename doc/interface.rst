@@ -984,6 +984,11 @@ table. A width is accepted within half a cycle of nominal, limits included.
    FS     6 cycles      2816 to 3328   Frame start (9.6)
    ====== ============= ============== ==========================================
 
+The upstream wire is specified for what an upstream device of this
+specification sends, with its spacing, and for the faults handled in this
+section and 9.5, and not for other input (for example an FS a few cycles after
+a ROUND).
+
 The receiver follows bit 7 of the sampler vectors. A rising edge lies in the
 vector of cycle c when bit 7 of the vector of cycle c - 1 is 0 and bit 7 of
 the vector of cycle c is 1. With n ones in that vector, its edge reading is
@@ -1099,12 +1104,15 @@ r pulses the overrun in cycle r + 1.
 
 A frame-start request accepted on the master, or an FS decoded on a slave,
 aborts the round at once. Every device drops its partial sums, its error
-flags, the rest of its rounds and any held request for rounds when it sees
-the FS, commits nothing and
-raises neither CSYNC_DONE nor CSYNC_ERROR for the aborted round. A probe
-pulse already on the wire completes. The master's FS rises on the down wire at
-least 54 cycles after the request, more than one probe slot after the last
-probe it may have launched.
+flags, the rest of its rounds and any held request for rounds when it sees the
+FS, commits nothing and raises neither CSYNC_DONE nor CSYNC_ERROR for the
+aborted round. A probe pulse already on the wire completes. A frame-start
+request accepted on the master, or an FS acted on by a slave, in the round-end
+cycle g_R + 2112 lets that round commit and raise CSYNC_DONE, and only the
+rounds after it are dropped. A ROUND given in the same CTRL write as an
+accepted START is dropped with the held requests. The master's FS rises on the
+down wire at least 54 cycles after the request, more than one probe slot after
+the last probe it may have launched.
 
 9.5 Estimates
 -------------
