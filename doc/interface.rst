@@ -190,8 +190,8 @@ The global registers are listed in the following table.
    0x02C  OVERRUN_COUNT    WC         Dropped frame-start requests, saturating
    0x030  FRAME_STATUS     RO         Frames ended in the current or last run
    0x040  FRAME_CFG        RW     S   [0] SRC_SW, [1] SRC_TRIG, [5:4] LAST_SUBFRAME
-   0x044  FRAME_COUNT      RW     S   Frames per run, 0 is unlimited
-   0x048  FRAME_PERIOD     RW     S   Frame period in ticks, 0 is not periodic
+   0x044  FRAME_COUNT      RW     S   [31:0] frames per run, 0 is unlimited
+   0x048  FRAME_PERIOD     RW     S   [31:0] frame period in ticks, 0 is not periodic
    0x050  TX_TIMING        RW     S   [11:0] TX_LEAD, [27:16] TX_LAG, in cycles
    0x054  RX_TIMING        RW     S   [11:0] RX_LEAD, [27:16] RX_LAG, in cycles
    0x058  ADC_CFG          RW     S   [7:0] ADC_DIV, cycles between samples
@@ -217,8 +217,8 @@ The global registers are listed in the following table.
    0x0B0  TIME_LOAD_HI     RW     S   Alignment value [63:32]
    0x0B4  TS_CFG           RW     S   [0] TS_FRAME_EN, [1] TS_CHIRP_EN, [2] TIME_ALIGN,
                                       [12:8] TS_LEVEL
-   0x0B8  TS_STATUS        RO         [4:0] level, [8] overflow (sticky, cleared with
-                                      IRQ_STATUS bit 10)
+   0x0B8  TS_STATUS        RO         [4:0] level, [8] overflow, which is IRQ_RAW
+                                      bit 10 (TS_OVERFLOW), set and cleared with it
    0x0BC  TS_TIME_LO       RO         Head entry time [31:0]
    0x0C0  TS_TIME_HI       RO         Head entry time [63:32]
    0x0C4  TS_INFO          RO         Head entry information (10.3)
@@ -1341,7 +1341,9 @@ start entry is written in that cycle and the chirp entry one cycle later,
 with the time of the frame-start cycle, and its full check is made in the
 later cycle. With TS_CHIRP_EN alone, the chirp 0 entry is written in the
 frame-start cycle. FRAME is 0 for the first frame of a run. A pop in the cycle
-of a push into a full FIFO frees the slot, and the push is kept. A timestamp that finds the FIFO full is dropped, the overflow
+of a push into a full FIFO frees the slot, and the push is kept. A pop of an
+empty FIFO in the cycle of a push removes nothing and does not count as a pop
+for TS_LEVEL. A timestamp that finds the FIFO full is dropped, the overflow
 flag is set and TS_OVERFLOW is raised. TS_LEVEL is raised by a push without a
 pop that brings the level to TS_LEVEL (not zero). A write to TS_POP removes
 the head entry in the cycle after the write's ``o_pready`` cycle.
@@ -1419,7 +1421,7 @@ Requests that meet on one resource resolve as listed in the following table.
    Event and its W1C flag clear in a cycle    Flag stays set (LATE_CAUSE, DEEP_IDLE_FLAG)
    FS and a measurement round                 Round aborted, partial sums dropped
    Frame start and chirp start timestamps     Frame start entry first
-   TS_POP and a push in one cycle             Both take effect
+   TS_POP and a push in one cycle             Both take effect, except on an empty FIFO (10.3)
    ========================================== ====================================================
 
 13 Reset
