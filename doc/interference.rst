@@ -388,14 +388,14 @@ vectors is processed like any other, and only its counts saturate.
 6.1 Shadow and APPLY
 --------------------
 
-The settings registers (MODE, CH_EN, DETECT, LEVEL_CTRL, LEVEL_INIT,
-THR_MULT, THR_FLOOR, CLIP_LEVEL, MASK and HEAVY_LIMIT) are written to a
-shadow copy, and reads return the shadow. A write of APPLY with bit 0 set
-commits the shadow, so that a change spread over several registers lands on
-one chirp, and sets PENDING. An APPLY write while PENDING is set, or with bit
-0 clear, has no effect. While PENDING is set, a write to a settings register
-is refused (7.1), so the committed change cannot be altered before it takes
-effect.
+The settings registers (MODE, CH_EN, DETECT, LEVEL_CTRL, LEVEL_INIT, THR_MULT,
+THR_FLOOR, CLIP_LEVEL, MASK and HEAVY_LIMIT) are written to a shadow copy, and
+reads return the shadow. A write of APPLY with bit 0 set commits the shadow,
+so that a change spread over several registers lands on one chirp, and sets
+PENDING. An APPLY write acts in its ``o_pready`` cycle, and has no effect if a
+change is pending in that cycle or if bit 0 is clear. While PENDING is set, a
+write to a settings register is refused (7.1), so the committed change cannot
+be altered before it takes effect.
 
 6.2 Taking Effect
 -----------------
@@ -668,18 +668,64 @@ defined here so that the measurements can be repeated.
 12.1 Scene
 ----------
 
-Each chirp holds white Gaussian noise of rms sigma on every channel, up to
-eight tones at up to 20 dB above the noise rms, and a leakage tone at up to
-40 dB at the low end of the band. An interfered chirp carries one to three
-bursts of 20 to 100 vectors, each a linear FM sweep under a smooth envelope,
-on every channel with a gain and phase of its own. The bursts of the
-detection scenes lie 10 to 40 dB above the noise rms. The bursts of the
-suppression scenes have a high-passed peak 30 to 40 dB above the clean
-high-passed rms of each channel, which places them higher above the noise
-when the chirp carries strong tones. The rms of a channel's clean high-passed signal is that of
-second-order differences of the chirp without its bursts. Burst levels in
-the figures below are stated against that rms, tones included, so that a
-burst is measured against the signal in which the detector must find it.
+Each chirp holds white Gaussian noise of rms sigma on every channel, tones, a
+leakage tone at the low end of the band and, when it is interfered, bursts. A
+burst is a linear FM sweep under a smooth envelope, and it reaches every
+channel with a gain and phase of its own. The noise rms, the leakage tone and
+the tones are kept for a segment of chirps, which starts with a reset and,
+except in the throughput test, two chirps without bursts. The phases of the
+tones and the leakage tone are drawn from 0 to 2 pi again for every chirp and
+channel. The scene model draws every quantity uniformly from the range listed
+in the following table, a level in dB uniformly in dB, with the values of each
+test where they differ. Frequencies are in cycles per vector.
+
+.. table:: Scene distributions
+
+   ============== ======================================================================
+   Quantity       Range
+   ============== ======================================================================
+   Chirp length   512 vectors (detection), 1,024 (false masking, suppression, bridge,
+                  burst pair, level step), 256 + (37k mod 512) for chirp k (throughput)
+   Noise sigma    60 to 80 LSB per segment, lowered with the tones and the leakage tone
+                  where a burst 40 dB above the clean high-passed rms would pass
+                  30,000 LSB (suppression, bridge, burst pair)
+   Leakage tone   Frequency 1/1024 to 3.5/1024, rms 20 to 40 dB above sigma
+   Tone count     0 and 1 to 8 in alternate segments (detection, false masking),
+                  1 to 8 (suppression, bridge, burst pair), 0 to 8 (throughput),
+                  0 and then 8 without a reset (level step)
+   Tone frequency 0.02 to 0.48, at least 24/1024 from every other tone
+   Tone level     rms 0 to 20 dB above sigma
+   Burst count    1 to 3 (detection, suppression, bridge), 0 to 3 in every third chirp
+                  and 1 to 3 in the others (throughput), 2 (burst pair), none (false
+                  masking, level step)
+   Burst length   20 to 100 vectors, drawn again, and the count lowered, until the
+                  bursts of a chirp together cover at most all of it (detection),
+                  5% or 10% of it in alternate chirps (suppression, bridge) or 40%
+                  (throughput), and 25 and 26 vectors (burst pair)
+   Burst start    Anywhere that keeps the burst inside the chirp and at least 8 vectors
+                  from every other burst, and for the burst pair centred with GAP - 8
+                  or GAP vectors between the bursts
+   Sweep rate     Linear over the L vectors of the burst from a start frequency 0.35
+                  to 0.5 on one side of zero, either side equally often, to an end
+                  frequency 0.35 to 0.5 on the other, so 0.7/(L - 1) to 1/(L - 1)
+                  per vector
+   Envelope       Raised-cosine rise over the first quarter of the burst, flat middle,
+                  raised-cosine fall over the last quarter
+   Burst level    rms of the flat middle 10 to 40 dB above sigma before the channel
+                  gain (detection, throughput), or a high-passed peak 30 to 40 dB
+                  (suppression, bridge) or 40 dB (burst pair) above the clean
+                  high-passed rms, drawn for each channel
+   Channel gain   0.7 to 1.0 per burst and channel, with no effect where the level is
+                  drawn for each channel
+   Channel phase  0 to 2 pi per burst and channel
+   ============== ======================================================================
+
+A burst level set against the clean high-passed rms places the burst higher
+above the noise when the chirp carries strong tones. The rms of a channel's
+clean high-passed signal is that of second-order differences of the chirp
+without its bursts. Burst levels in the figures below are stated against that
+rms, tones included, so that a burst is measured against the signal in which
+the detector must find it.
 
 12.2 Figures
 ------------
