@@ -80,7 +80,7 @@ driven from flops.
    o_pready         out    1              APB ready
    o_pslverr        out    1              APB error, valid with o_pready
    o_irq            out    1              Interrupt, level, active high
-   i_trigger        in     1              External frame trigger, asynchronous, rising edge
+   i_trigger        in     1              External frame trigger, asynchronous, rising edge (6.2)
    o_fcw            out    32             Frequency control word to the PLL modulator
    o_fcw_valid      out    1              One-cycle strobe, once per tick while a frame runs
    o_fcw_start      out    1              The update is the ramp start load at R(n) (7.1)
@@ -190,8 +190,8 @@ The global registers are listed in the following table.
    0x02C  OVERRUN_COUNT    WC         Dropped frame-start requests, saturating
    0x030  FRAME_STATUS     RO         Frames ended in the current or last run
    0x040  FRAME_CFG        RW     S   [0] SRC_SW, [1] SRC_TRIG, [5:4] LAST_SUBFRAME
-   0x044  FRAME_COUNT      RW     S   Frames per run, 0 is unlimited
-   0x048  FRAME_PERIOD     RW     S   Frame period in ticks, 0 is not periodic
+   0x044  FRAME_COUNT      RW     S   [31:0] frames per run, 0 is unlimited
+   0x048  FRAME_PERIOD     RW     S   [31:0] frame period in ticks, 0 is not periodic
    0x050  TX_TIMING        RW     S   [11:0] TX_LEAD, [27:16] TX_LAG, in cycles
    0x054  RX_TIMING        RW     S   [11:0] RX_LEAD, [27:16] RX_LAG, in cycles
    0x058  ADC_CFG          RW     S   [7:0] ADC_DIV, cycles between samples
@@ -217,8 +217,8 @@ The global registers are listed in the following table.
    0x0B0  TIME_LOAD_HI     RW     S   Alignment value [63:32]
    0x0B4  TS_CFG           RW     S   [0] TS_FRAME_EN, [1] TS_CHIRP_EN, [2] TIME_ALIGN,
                                       [12:8] TS_LEVEL
-   0x0B8  TS_STATUS        RO         [4:0] level, [8] overflow (sticky, cleared with
-                                      IRQ_STATUS bit 10)
+   0x0B8  TS_STATUS        RO         [4:0] level, [8] overflow, which is IRQ_RAW
+                                      bit 10 (TS_OVERFLOW), set and cleared with it
    0x0BC  TS_TIME_LO       RO         Head entry time [31:0]
    0x0C0  TS_TIME_HI       RO         Head entry time [63:32]
    0x0C4  TS_INFO          RO         Head entry information (10.3)
@@ -277,7 +277,8 @@ The STATUS bits are listed in the following table.
    0   RUN_ACTIVE     A run is active (6.1)
    1   FRAME_PENDING  A frame-start request was accepted and FT = 0 is ahead
    2   FRAME_ACTIVE   A frame is running (6.1)
-   3   STOP_PENDING   STOP was given and the run has not ended
+   3   STOP_PENDING   STOP was given and the run has not ended, 1 from the
+                      second cycle after the command cycle (6.6)
    4   COMMIT_BUSY    A commit check or a swap is pending (5.2)
    5   SWAP_PENDING   The check passed and the swap waits (5.3)
    6   TABLE_BUSY     The table clear or mirror runs (5.4)
@@ -441,11 +442,12 @@ scheduler read that it meets.
 
 A frame-start request comes from software (CTRL.START with SRC_SW), from a
 rising edge of ``i_trigger`` (with SRC_TRIG), from the period timer, or on a
-slave from an FS symbol (9). A request is accepted when no frame is running
-or pending. Otherwise it is dropped, OVERRUN_COUNT is incremented and
-TRIG_OVERRUN is raised. A request from a disabled source is ignored. On a
-slave only FS symbols start frames, and software and trigger requests are
-ignored.
+slave from an FS symbol (9). A request is accepted when no frame is running or
+pending. Otherwise it is dropped, OVERRUN_COUNT is incremented and
+TRIG_OVERRUN is raised. Requests of several sources in one cycle count as one
+request, which starts one frame or, when dropped, adds one to OVERRUN_COUNT. A
+request from a disabled source is ignored. On a slave only FS symbols start
+frames, and software and trigger requests are ignored.
 
 A frame is pending from the cycle after its request is accepted until FT = 0,
 and running from FT = 0 until its end at FT = FE (6.4), inclusive.
@@ -454,11 +456,12 @@ A request in the cycle after FE is accepted.
 A run starts with a request accepted while no run is active, and is active
 until FRAME_COUNT frames of it have ended (FRAME_COUNT = 0 never ends it),
 or it is ended by STOP or ABORT. RUN_ACTIVE rises two cycles after the first
-request is accepted. FRAME_STATUS counts a frame from its FT = FE cycle and
-holds its value after the run. RUN_END is raised when a run ends: at FT = FE
-of its last frame together with FRAME_END, in the cycle after the flush for
-ABORT, and two cycles after the command cycle for a STOP that finds no frame
-running or pending.
+request is accepted and reads 0 from the FT = FE cycle of the run's last
+frame. FRAME_STATUS counts a frame from its FT = FE cycle, holds its value
+after the run and returns to 0 in the cycle in which RUN_ACTIVE rises.
+RUN_END is raised when a run ends: at FT = FE of its last frame together with
+FRAME_END, and two cycles after the command cycle for ABORT and for a STOP
+that finds no frame running or pending.
 
 6.2 Frame-Start Latency
 -----------------------
@@ -469,9 +472,13 @@ the guard of one probe slot (9.4). The request cycle r is:
 
 * for CTRL.START, the cycle after the ``o_pready`` cycle of the CTRL write;
 * for ``i_trigger``, three cycles after the first cycle in which the pin is
-  high after being low, for a pin driven synchronously to ``i_clk``;
+  high after being low, for a pin driven synchronously to ``i_clk``, and three
+  or four cycles after the cycle in which an asynchronous pin rises;
 * for the period timer, the cycle with PT = 4 x FRAME_PERIOD - (32 +
   FS_LATENCY) (6.5).
+
+``i_trigger`` must stay high for at least two cycles after a rising edge, and
+low for at least two cycles before the next one.
 
 On a slave at position k the frame starts at the master-grid instant
 T0 + FS_LATENCY (9.6).
@@ -513,32 +520,43 @@ N - 1. FRAME_START is raised at FT = 0 and FRAME_END at FT = FE.
 When FRAME_PERIOD is not zero, the period timer PT counts cycles from 0 at
 FT = 0 of each frame of a run. It issues a frame-start request at
 PT = 4 x FRAME_PERIOD - (32 + FS_LATENCY), so that frames start exactly
-4 x FRAME_PERIOD cycles apart. If that request is dropped because the frame
-is still running, PT keeps counting modulo 4 x FRAME_PERIOD and requests
-again one period later. Only a single device or the master has a period
-timer. The period timer stops when the run ends, when it has started
-FRAME_COUNT frames, or when STOP is given. A frame started by software or the
-trigger during a periodic run restarts PT at its FT = 0. The period timer
-runs only if FRAME_PERIOD was not zero at FT = 0 of the run's last frame.
+4 x FRAME_PERIOD cycles apart. If that request is dropped because the frame is
+still running, PT keeps counting modulo 4 x FRAME_PERIOD and requests again
+one period later. Only a single device or the master has a period timer. The
+period timer stops when the run ends, when FRAME_COUNT frames of the run have
+reached FT = 0, or when STOP is given. A frame started by software or the
+trigger during a periodic run restarts PT at its FT = 0. The period timer runs
+only if FRAME_PERIOD was not zero at FT = 0 of the run's last frame. After a
+swap between frames the request already scheduled keeps its cycle, and later
+requests use the new FRAME_PERIOD and FS_LATENCY.
 
 6.6 STOP and ABORT
 ------------------
 
 STOP ends the run at the end of the running or pending frame, or at once if
 neither exists. ABORT ends the run at once. Both take effect one cycle after
-the command cycle. A frame-start request accepted in the command cycle
-belongs to the run that STOP or ABORT ends, so START and STOP in one write
-play one frame and end the run, and START and ABORT in one write play
-nothing. Such a request starts no run: RUN_ACTIVE stays low, FRAME_STATUS
-keeps its value and RUN_END is raised only if a run was already active. A
-request accepted in the cycle after the command cycle starts a new run. A pending frame is cancelled and a
-running frame stops: from the second cycle after the command cycle
+the command cycle. A frame-start request accepted in the command cycle belongs
+to the run that STOP or ABORT ends, so START and STOP in one write play one
+frame and end the run, and START and ABORT in one write play nothing. Such a
+request starts no run: RUN_ACTIVE stays low, FRAME_STATUS keeps its value and
+RUN_END is raised only if a run was already active. A request accepted in the
+cycle after the command cycle starts a new run. A pending frame is cancelled
+and a running frame stops: from the second cycle after the command cycle
 ``o_tx_en``, ``o_rx_en``, ``o_adc_win`` and ``o_adc_sample`` are low,
 ``o_fcw_valid`` stays low and ``o_fcw`` holds its value. In the cycle after
-the command cycle the outputs show either the frame's values or the safe
-ones. An aborted frame raises no FRAME_END. A cancelled pending frame pulses
-no ``o_fs_strobe``. On a master an FS symbol already scheduled for launch is
-still sent, so in a chain ABORT is given to every device.
+the command cycle the outputs show either the frame's values or the safe ones.
+In that cycle the aborted frame may still write timestamps, count late events
+and raise power requests, and a request accepted in it makes a pending swap
+wait for the end of its frame (5.3), because a pending swap, the 16-cycle
+deep-idle count (8.6) and a held request for rounds (9.4) act only from the
+second cycle after the command cycle. An aborted frame raises no FRAME_END. A
+cancelled pending frame pulses no ``o_fs_strobe``. An ABORT whose command
+cycle is at FT = -1 lets the frame start (``o_fs_strobe``, FRAME_START) and
+then stops it as a running frame. An ABORT whose command cycle is at
+FT = FE - 1 lets the frame end normally at FE, with FRAME_END, FRAME_STATUS,
+RUN_END and the rounds of AUTO_ROUND. On a master an FS symbol already
+scheduled for launch is still sent, so in a chain ABORT is given to every
+device.
 
 7 Ramp Synthesizer
 ==================
@@ -799,14 +817,17 @@ round.
 Deep idle ends on any of the following wake events:
 
 * ``i_psel`` high;
-* a rising edge of the synchronized ``i_trigger``;
+* a rising edge of the synchronized ``i_trigger``, two cycles after the pin
+  rises, whether or not SRC_TRIG is set;
 * an edge seen by the upstream symbol receiver;
 * a frame-start notice, a pending or running frame or a round;
 * DEEP_IDLE_EN cleared or a PWR_FORCE bit set.
 
 ``o_deep_idle`` is low from the cycle after the wake event. The period timer
 ends deep idle on its own, so that ``o_deep_idle`` is low from the cycle
-DEEP_IDLE_MIN cycles before the timer's request (6.5).
+DEEP_IDLE_MIN cycles before the timer's request (6.5). A DEEP_IDLE_MIN changed
+by a swap is used from the second cycle after the swap, one cycle after the
+rest of the active copy (5.2).
 
 The clocking in deep idle is listed in the following table. The units keep
 their state and every output holds its value.
@@ -963,6 +984,11 @@ table. A width is accepted within half a cycle of nominal, limits included.
    FS     6 cycles      2816 to 3328   Frame start (9.6)
    ====== ============= ============== ==========================================
 
+The upstream wire is specified for what an upstream device of this
+specification sends, with its spacing, and for the faults handled in this
+section and 9.5, and not for other input (for example an FS a few cycles after
+a ROUND).
+
 The receiver follows bit 7 of the sampler vectors. A rising edge lies in the
 vector of cycle c when bit 7 of the vector of cycle c - 1 is 0 and bit 7 of
 the vector of cycle c is 1. With n ones in that vector, its edge reading is
@@ -1024,15 +1050,16 @@ A measurement round sends 64 probes down every hop of the chain and measures
 each hop in both directions. The master starts ROUNDS rounds back to back on
 CTRL.ROUND and, with AUTO_ROUND set, after every frame end (FT = FE). A
 request for rounds made while a frame is pending or running, or while rounds
-run, is held and acted on in the first cycle s in which no frame is pending
-or running, no frame-start request is accepted and no round runs. ROUNDS = 0
-starts no round. Round i (from 0) of the master has the reference instant
-R0(i) = s + 32 + 2176 x i. A slave starts a round when it decodes a ROUND
-while no round runs and no frame is pending or running on it. Its reference
-instant g_R is the ROUND's arrival snapped to the master grid as for an FS
-(9.6), and lies 32k cycles after R0(i) on device k. A ROUND decoded on a
-slave while a frame is pending or running is ignored, is not forwarded and
-raises CSYNC_ERROR.
+run, is held and acted on in the first cycle s in which no frame is pending or
+running, no frame-start request is accepted and no round runs. A request held
+over the last round of the master is therefore acted on in its round-end
+cycle, s = g_R + 2112. ROUNDS = 0 starts no round. Round i (from 0) of the
+master has the reference instant R0(i) = s + 32 + 2176 x i. A slave starts a
+round when it decodes a ROUND while no round runs and no frame is pending or
+running on it. Its reference instant g_R is the ROUND's arrival snapped to the
+master grid as for an FS (9.6), and lies 32k cycles after R0(i) on device k. A
+ROUND decoded on a slave while a frame is pending or running is ignored, is
+not forwarded and raises CSYNC_ERROR.
 
 The events of a round on device k are listed in the following table,
 relative to g_R (R0(i) on the master). Probe j is numbered 0 to 63.
@@ -1065,24 +1092,27 @@ average to it, and the mean launch lies 1/1024 cycle early for
 The error has zero mean over the hops of a chain. Note that odd offsets
 alone (2i + 1 for every i) would put every odd value 1/1024 cycle late.
 
-A slave asserts ``o_up_echo_en`` from cycle v + 4 after its ROUND (9.3)
-through cycle g_R + 2112, or until the round is aborted. A master with LAST
-set launches nothing but still runs the round timing and raises CSYNC_DONE
-at every round end. ROUND_ACTIVE is high on the master from s + 1 until the end of
-its last round, and on a slave from cycle v + 4 until its round end.
-``o_done``, and ``o_error`` for a failed round, pulse in cycle g_R + 2112.
-ROUND_ACTIVE and ``o_up_echo_en`` are low from the cycle after the round end,
-or after the abort cycle (v + 3 of the FS on a slave, r on the master). On the
-master a dropped request of cycle r pulses the overrun in cycle r + 1.
+A slave asserts ``o_up_echo_en`` from cycle v + 4 after its ROUND (9.3). A
+master with LAST set launches nothing but still runs the round timing and
+raises CSYNC_DONE at every round end. ROUND_ACTIVE is high on the master from
+s + 1, and on a slave from cycle v + 4. ``o_done``, and ``o_error`` for a
+failed round, pulse in cycle g_R + 2112. ROUND_ACTIVE is low from the
+round-end cycle (of the last round on the master), ``o_up_echo_en`` from the
+cycle after it. Both are low from the cycle after the abort cycle (v + 3 of
+the FS on a slave, r on the master). On the master a dropped request of cycle
+r pulses the overrun in cycle r + 1.
 
 A frame-start request accepted on the master, or an FS decoded on a slave,
 aborts the round at once. Every device drops its partial sums, its error
-flags, the rest of its rounds and any held request for rounds when it sees
-the FS, commits nothing and
-raises neither CSYNC_DONE nor CSYNC_ERROR for the aborted round. A probe
-pulse already on the wire completes. The master's FS rises on the down wire at
-least 54 cycles after the request, more than one probe slot after the last
-probe it may have launched.
+flags, the rest of its rounds and any held request for rounds when it sees the
+FS, commits nothing and raises neither CSYNC_DONE nor CSYNC_ERROR for the
+aborted round. A probe pulse already on the wire completes. A frame-start
+request accepted on the master, or an FS acted on by a slave, in the round-end
+cycle g_R + 2112 lets that round commit and raise CSYNC_DONE, and only the
+rounds after it are dropped. A ROUND given in the same CTRL write as an
+accepted START is dropped with the held requests. The master's FS rises on the
+down wire at least 54 cycles after the request, more than one probe slot after
+the last probe it may have launched.
 
 9.5 Estimates
 -------------
@@ -1311,7 +1341,9 @@ start entry is written in that cycle and the chirp entry one cycle later,
 with the time of the frame-start cycle, and its full check is made in the
 later cycle. With TS_CHIRP_EN alone, the chirp 0 entry is written in the
 frame-start cycle. FRAME is 0 for the first frame of a run. A pop in the cycle
-of a push into a full FIFO frees the slot, and the push is kept. A timestamp that finds the FIFO full is dropped, the overflow
+of a push into a full FIFO frees the slot, and the push is kept. A pop of an
+empty FIFO in the cycle of a push removes nothing and does not count as a pop
+for TS_LEVEL. A timestamp that finds the FIFO full is dropped, the overflow
 flag is set and TS_OVERFLOW is raised. TS_LEVEL is raised by a push without a
 pop that brings the level to TS_LEVEL (not zero). A write to TS_POP removes
 the head entry in the cycle after the write's ``o_pready`` cycle.
@@ -1389,16 +1421,17 @@ Requests that meet on one resource resolve as listed in the following table.
    Event and its W1C flag clear in a cycle    Flag stays set (LATE_CAUSE, DEEP_IDLE_FLAG)
    FS and a measurement round                 Round aborted, partial sums dropped
    Frame start and chirp start timestamps     Frame start entry first
-   TS_POP and a push in one cycle             Both take effect
+   TS_POP and a push in one cycle             Both take effect, except on an empty FIFO (10.3)
    ========================================== ====================================================
 
 13 Reset
 ========
 
-While ``i_rst_n`` is low, ``o_pready`` is low, every enable, request and
+From the first clock edge with ``i_rst_n`` low, every enable, request and
 strobe output is low, ``o_fcw``, ``o_fcw_start``, ``o_fcw_ramp``,
 ``o_fcw_profile``, ``o_tx_phase``, ``o_dn_code`` and ``o_fs_code`` are zero
-and the link inputs are ignored. After
-reset every register has its reset value, the chirp table is cleared (5.4)
-and the block is idle. The first register access after reset is served with
-the usual two wait states, and a table access waits for the clear.
+and the link inputs are ignored. ``o_pready`` is low from the first reset
+cycle (3.1). After reset every register has its reset value, the chirp table
+is cleared (5.4) and the block is idle. The first register access after reset
+is served with the usual two wait states, and a table access waits for the
+clear.
