@@ -15,6 +15,7 @@ module fw_tb_pwr
     input  pwr_mode_e                     i_mode      [NUM_DOMAINS],
     input  int unsigned                   i_slow_off  [NUM_DOMAINS],
     input  logic        [NUM_DOMAINS-1:0] i_ack_enable,
+    input  logic        [NUM_DOMAINS-1:0] i_ack_drop,
     output logic        [NUM_DOMAINS-1:0] o_ack
 );
 
@@ -71,10 +72,14 @@ module fw_tb_pwr
   // ==========================================================================
 
   // A latency of zero answers in the same cycle, so the acknowledge then
-  // follows the request combinationally.
+  // follows the request combinationally. A drop holds the pin low and leaves
+  // the controller's state alone, so the pin shows the acknowledge again as
+  // soon as the drop ends.
   always_comb begin
     for (int d = 0; d < NUM_DOMAINS; d++) begin
-      if (i_req[d] && !ack_r[d] && !withheld(d) && rise_latency(d) == 0) begin
+      if (i_ack_drop[d]) begin
+        o_ack[d] = 1'b0;
+      end else if (i_req[d] && !ack_r[d] && !withheld(d) && rise_latency(d) == 0) begin
         o_ack[d] = 1'b1;
       end else if (!i_req[d] && ack_r[d] && fall_latency(d) == 0) begin
         o_ack[d] = 1'b0;

@@ -65,6 +65,7 @@ module tb_top
   int unsigned                                  pwr_wake_lat   [NUM_DOMAINS];
   int unsigned                                  pwr_off_lat    [NUM_DOMAINS];
   logic        [  NUM_DOMAINS-1:0]              pwr_ack_enable;
+  logic        [  NUM_DOMAINS-1:0]              pwr_ack_drop;
   pwr_mode_e                                    pwr_mode       [NUM_DOMAINS];
   int unsigned                                  pwr_slow_off   [NUM_DOMAINS];
 
@@ -126,6 +127,7 @@ module tb_top
       .i_mode      (pwr_mode),
       .i_slow_off  (pwr_slow_off),
       .i_ack_enable(pwr_ack_enable),
+      .i_ack_drop  (pwr_ack_drop),
       .o_ack       (pwr_ack)
   );
 
@@ -777,6 +779,7 @@ module tb_top
     fs_cycle       = -1;
     tx_prev        = '0;
     pwr_ack_enable = '1;
+    pwr_ack_drop   = '0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       pwr_wake_lat[d] = 0;
       pwr_off_lat[d]  = 0;
