@@ -78,12 +78,14 @@ static struct {
   int       gate_on;
   int       timing_on;
 
-  /* last sample */
+  /* last sample, and the settled state of the cycle being stepped */
   long long cycle;
   unsigned  req;
   unsigned  sync;
   unsigned  settled;
   int       trigger;
+  long long present_cycle;
+  unsigned  present;
 
   /* active and staged copies used in the next cycle */
   pwr_regs_t used[2];
@@ -117,7 +119,7 @@ static struct {
   long long timeouts;
 
   char      message[512];
-} p = {.cycle = NONE, .frame_ft0 = NONE, .max_early = NONE};
+} p = {.cycle = NONE, .present_cycle = NONE, .frame_ft0 = NONE, .max_early = NONE};
 
 /* ========================================================================== */
 /* Helpers                                                                    */
@@ -370,10 +372,22 @@ static void check_deep_idle(long long c, unsigned req, unsigned sync, int psel, 
 /* Domain gating (8.3), called by the chirp model in every step               */
 /* ========================================================================== */
 
+/* An output rises only if its domain was settled in the cycle before, and it
+   is low in every cycle in which the domain is not settled, from there to the
+   end of the chirp's window. Only a rise after an unsettled cycle is late. */
 static unsigned int gate(long long cycle, unsigned int *flags, int chirp_start) {
   unsigned settled;
+  unsigned now;
   unsigned late = 0;
 
+  if (p.present_cycle == cycle) {
+    now = p.present;
+  } else {
+    if (p.gate_error[0] == '\0') {
+      snprintf(p.gate_error, sizeof p.gate_error, "no settled state for cycle %lld", cycle);
+    }
+    now = 0xFu;
+  }
   if (cycle == 0) {
     for (int g = 0; g < 3; g++) {
       p.window[g] = 0;
@@ -391,13 +405,12 @@ static unsigned int gate(long long cycle, unsigned int *flags, int chirp_start) 
 
   for (int g = 0; g < 3; g++) {
     int window = (*flags & GROUP[g].window) != 0;
-    int ready  = (int)bit(settled, GROUP[g].domain);
+    int before = (int)bit(settled, GROUP[g].domain);
     if (window && !p.window[g]) {
-      p.ok[g] = ready;
-      if (!ready) late |= GROUP[g].cause;
-    } else if (window) {
-      p.ok[g] = p.ok[g] && ready;
+      p.ok[g] = before;
+      if (!before) late |= GROUP[g].cause;
     }
+    if (window) p.ok[g] = p.ok[g] && bit(now, GROUP[g].domain);
     p.window[g] = window;
     if (window && !p.ok[g]) *flags &= ~GROUP[g].outputs;
   }
@@ -471,6 +484,11 @@ const char *fw_model_pwr_sample(long long cycle, int req, int sync_ack, int psel
   p.trigger    = trigger_sync;
   read_regs();
   return p.message;
+}
+
+void fw_model_pwr_present(long long cycle, int settled) {
+  p.present_cycle = cycle;
+  p.present       = (unsigned)settled & 0xFu;
 }
 
 void fw_model_pwr_abort(long long command_cycle) { p.abort_cycle = command_cycle; }

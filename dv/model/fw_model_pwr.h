@@ -21,6 +21,7 @@ extern "C" {
 void        fw_model_pwr_enable(int gate, int timing);
 const char *fw_model_pwr_sample(long long cycle, int req, int sync_ack, int psel,
                                 int trigger_sync, int deep_idle);
+void        fw_model_pwr_present(long long cycle, int settled);
 void        fw_model_pwr_abort(long long command_cycle);
 int         fw_model_pwr_status(long long cycle, unsigned int *expected,
                                 unsigned int *mask);

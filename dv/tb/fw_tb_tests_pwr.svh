@@ -2,6 +2,15 @@
 // fw_tb_tests_pwr.svh : power sequencing and deep idle tests
 // ============================================================================
 
+// ============================================================================
+// Model imports
+// ============================================================================
+
+import "DPI-C" function void fw_model_pwr_present(
+  input longint cycle,
+  input int     settled
+);
+
 localparam int PWR_EARLY_LIMIT = 16;
 localparam int PWR_SYNC_LEAD = 3;
 localparam int unsigned PWR_IDLE_EN = 32'h8000_0000;
@@ -27,28 +36,32 @@ longint                   pwr_deep_rises = 0;
 logic                     pwr_deep_prev = 1'b0;
 
 function automatic void pwr_monitor();
-  string message;
+  string                  message;
+  logic [NUM_DOMAINS-1:0] settled;
 
-  // outputs only inside a settled window
-  if (tx_en != '0 && !(pwr_req[DOM_TX] && pwr_settled_prev[DOM_TX])) begin
+  // An output rises only after a settled cycle and is low in every cycle in
+  // which its domain is not settled, so a high output needs its domain
+  // settled in this cycle and in the one before.
+  settled = pwr_req & pwr_ack_sync;
+  if (tx_en != '0 && !(settled[DOM_TX] && pwr_settled_prev[DOM_TX])) begin
     fail($sformatf(
-         "o_tx_en 0x%0x with TX request %0b, settled in the cycle before %0b",
+         "o_tx_en 0x%0x with TX settled %0b, settled in the cycle before %0b",
          tx_en,
-         pwr_req[DOM_TX],
+         settled[DOM_TX],
          pwr_settled_prev[DOM_TX]
          ));
   end
-  if (rx_en && !(pwr_req[DOM_RX] && pwr_settled_prev[DOM_RX])) begin
+  if (rx_en && !(settled[DOM_RX] && pwr_settled_prev[DOM_RX])) begin
     fail($sformatf(
-         "o_rx_en with RX request %0b, settled in the cycle before %0b",
-         pwr_req[DOM_RX],
+         "o_rx_en with RX settled %0b, settled in the cycle before %0b",
+         settled[DOM_RX],
          pwr_settled_prev[DOM_RX]
          ));
   end
-  if ((adc_win || adc_sample) && !(pwr_req[DOM_ADC] && pwr_settled_prev[DOM_ADC])) begin
+  if ((adc_win || adc_sample) && !(settled[DOM_ADC] && pwr_settled_prev[DOM_ADC])) begin
     fail($sformatf(
-         "ADC window or sample with ADC request %0b, settled in the cycle before %0b",
-         pwr_req[DOM_ADC],
+         "ADC window or sample with ADC settled %0b, settled in the cycle before %0b",
+         settled[DOM_ADC],
          pwr_settled_prev[DOM_ADC]
          ));
   end
@@ -68,6 +81,12 @@ function automatic void pwr_monitor();
   message = fw_model_pwr_sample(cyc, 32'(pwr_req), 32'(pwr_ack_sync), 32'(psel), 32'(trigger_sync),
                                 32'(deep_idle));
   if (message != "") fail(message);
+endfunction
+
+// Called in the middle of every cycle, where the synchronizer flops already
+// hold the acknowledge of that cycle, before the model forms its outputs
+function automatic void pwr_present();
+  fw_model_pwr_present(cyc, 32'(pwr_req & pwr_ack_sync));
 endfunction
 
 always @(posedge clk) begin

@@ -344,6 +344,7 @@ module tb_top
     end else begin
       if (!rst_prev) fw_model_reset();
       cyc++;
+      pwr_present();
       compare_outputs();
     end
     rst_prev = rst_n;
