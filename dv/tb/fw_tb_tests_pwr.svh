@@ -591,6 +591,169 @@ task automatic test_pwr_k_rule();
 endtask
 
 // ============================================================================
+// pwr_ack_drop
+// ============================================================================
+
+// HOLD_MIN is above every gap between uses, so each domain is kept on through
+// the frame and its request stays high over every drop. A pin held low for n
+// cycles leaves the domain unsettled for n cycles, from two cycles later.
+localparam int unsigned DROP_IDLE = 60;
+localparam int unsigned DROP_STEPS = 120;
+localparam int unsigned DROP_ADC_START = 40;
+localparam int unsigned DROP_ADC_COUNT = 120;
+localparam int unsigned DROP_HOLD = 400;
+localparam int unsigned DROP_TIMEOUT = 12;
+localparam int DROP_CHIRPS = 13;
+localparam int unsigned DROP_LENGTH[6] = '{1, 2, 3, 5, 20, 37};
+localparam int DROP_DOMAIN[3] = '{DOM_TX, DOM_RX, DOM_ADC};
+localparam string DROP_NAME[3] = '{"TX", "RX", "ADC"};
+
+// Use window of a domain in FT from the start of its chirp
+function automatic void drop_window(input timing_s t, input int group, output int unsigned first,
+                                    output int unsigned span);
+  int unsigned ramp;
+  int unsigned adc_on;
+  ramp   = 4 * DROP_IDLE;
+  adc_on = ramp + DROP_ADC_START;
+  case (group)
+    0: begin
+      first = ramp - t.tx_lead;
+      span  = t.tx_lead + 4 * DROP_STEPS + t.tx_lag;
+    end
+    1: begin
+      first = adc_on - t.rx_lead;
+      span  = t.rx_lead + DROP_ADC_COUNT * t.adc_div + t.rx_lag;
+    end
+    default: begin
+      first = adc_on;
+      span  = DROP_ADC_COUNT * t.adc_div;
+    end
+  endcase
+endfunction
+
+function automatic bit drop_output(input int group);
+  case (group)
+    0:       return tx_en != '0;
+    1:       return rx_en;
+    default: return adc_win;
+  endcase
+endfunction
+
+// Holds the pin of one domain low so that its synchronized acknowledge is low
+// from cycle fall for length cycles
+task automatic drop_ack(input int group, input longint fall, input int unsigned length);
+  int d;
+  d = DROP_DOMAIN[group];
+  wait_until_cycle(fall - 3);
+  if (cyc != fall - 3) begin
+    fail($sformatf("%s drop planned for cycle %0d came too late", DROP_NAME[group], fall));
+    return;
+  end
+  pwr_ack_drop[d] = 1'b1;
+  idle_cycles(1);
+  if (!pwr_req[d] || !pwr_ack_sync[d] || !drop_output(group)) begin
+    fail($sformatf(
+         "%s drop in cycle %0d: request %0b, acknowledge %0b, output %0b, the plan needs all high",
+         DROP_NAME[group],
+         fall,
+         pwr_req[d],
+         pwr_ack_sync[d],
+         drop_output(group)
+         ));
+  end
+  idle_cycles(length - 1);
+  pwr_ack_drop[d] = 1'b0;
+  if (!pwr_req[d]) begin
+    fail($sformatf("%s request fell during the drop of cycle %0d", DROP_NAME[group], fall));
+  end
+endtask
+
+task automatic test_pwr_ack_drop();
+  timing_s     t;
+  longint      ft0;
+  longint      fall;
+  longint      rises;
+  longint      timeouts;
+  int          planned;
+  int unsigned first;
+  int unsigned span;
+  int unsigned offset;
+  int unsigned length;
+  int unsigned chirp_cycles;
+  int          group;
+
+  fw_model_pwr_enable(1, 1);
+  t = '{tx_lead: 20, tx_lag: 12, rx_lead: 16, rx_lag: 8, adc_div: 3};
+  write_timing(t);
+  for (int p = 0; p < NUM_PROFILES; p++) begin
+    write_profile(p, pwr_profile(t, DROP_IDLE, DROP_STEPS, DROP_ADC_START, DROP_ADC_COUNT));
+  end
+  for (int i = 0; i < DROP_CHIRPS; i++) begin
+    wr(32'(REG_TABLE_BASE) + 4 * i, table_entry(i % NUM_PROFILES, 4'hF, rnd()));
+  end
+  write_subframe(0, 0, DROP_CHIRPS, 1, 1, 0);
+  pwr_latency(DOM_PLL, 100, 20);
+  pwr_latency(DOM_TX, 150, 40);
+  pwr_latency(DOM_RX, 80, 20);
+  pwr_latency(DOM_ADC, 60, 20);
+  wr(REG_FS_LATENCY, pwr_fs_latency(0));
+  wr(REG_IRQ_EN, (1 << IRQ_PWR_ERROR) | (1 << IRQ_LATE));
+  chirp_cycles = 4 * (DROP_IDLE + DROP_STEPS);
+
+  // Each domain drops once in each group of three chirps, on the second or
+  // the last cycle of its window or in between. The last chirp plays clean.
+  for (int pass = 0; pass < 2; pass++) begin
+    note(pass == 0 ? "acknowledge drops in mid-chirp" :
+             $sformatf("acknowledge drops in mid-chirp with ACK_TIMEOUT %0d", DROP_TIMEOUT));
+    pwr_hold(DROP_HOLD, pass == 0 ? 16'hFFFF : DROP_TIMEOUT);
+    commit_wait();
+    // Every WAKE_LAT is above ACK_TIMEOUT, so each domain also times out once
+    // while it wakes for the frame
+    rises    = tx_rises;
+    timeouts = fw_model_pwr_info(PWR_INFO_TIMEOUTS);
+    planned  = (pass == 1) ? NUM_DOMAINS : 0;
+    start_sw();
+    while (!fw_model_info(INFO_FRAME_BUSY)) idle_cycles(1);
+    ft0 = fw_model_info(INFO_FRAME_FT0);
+    for (int n = 0; n + 1 < DROP_CHIRPS; n++) begin
+      group = n % 3;
+      drop_window(t, group, first, span);
+      case ((n / 3 + pass) % 4)
+        0:       offset = 1;
+        1:       offset = span - 1;
+        default: offset = rnd_range(2, span - 2);
+      endcase
+      length = DROP_LENGTH[(n + n / 3 + 3 * pass) % 6];
+      fall   = ft0 + n * chirp_cycles + first + offset;
+      if (pass == 1 && length > DROP_TIMEOUT) planned++;
+      note($sformatf("%s not settled from cycle %0d (FT %0d) for %0d cycle%s, window [%0d, %0d)",
+                     DROP_NAME[group], fall, fall - ft0, length, length == 1 ? "" : "s",
+                     n * chirp_cycles + first, n * chirp_cycles + first + span));
+      fork
+        drop_ack(group, fall, length);
+        if (n % 2 == 0) begin
+          check_pwr_status_at(fall);
+          if (pass == 1 && length > DROP_TIMEOUT) check_pwr_status_at(fall + DROP_TIMEOUT + 1);
+        end
+      join
+    end
+    wait_run_done();
+    check_counters();
+    check_pwr_status();
+    pwr_expect_late(1'b0);
+    if (tx_rises - rises != DROP_CHIRPS * NUM_TX) begin
+      fail($sformatf("%0d transmitter rises, expected %0d", tx_rises - rises,
+                     DROP_CHIRPS * NUM_TX));
+    end
+    timeouts = fw_model_pwr_info(PWR_INFO_TIMEOUTS) - timeouts;
+    if (timeouts != planned) begin
+      fail($sformatf("%0d acknowledge timeouts in the model, the plan has %0d", timeouts, planned));
+    end
+  end
+  pwr_report_early();
+endtask
+
+// ============================================================================
 // pwr_random
 // ============================================================================
 
@@ -798,6 +961,7 @@ task automatic run_test_pwr(input string name, output bit found);
     "pwr_trigger_waking": test_pwr_trigger_waking();
     "pwr_ack_missing":    test_pwr_ack_missing();
     "pwr_k_rule":         test_pwr_k_rule();
+    "pwr_ack_drop":       test_pwr_ack_drop();
     "pwr_random":         test_pwr_random();
     "deep_idle":          test_deep_idle();
     default:              found = 1'b0;
