@@ -359,8 +359,10 @@ module tb_top
   // APB driver
   // ==========================================================================
 
-  // Idle cycles are released at the clock edge and claimed again 1 ps later
-  // by the next transfer, so back-to-back transfers need no extra cycle.
+  // Idle cycles are released at the clock edge and claimed again 2 ps later
+  // by the next transfer, so back-to-back transfers need no extra cycle. The
+  // transfer looks at the bus 2 ps after the edge, after the reset and the
+  // other stimulus of the cycle, so a reset of one cycle always ends it.
   always @(posedge clk) begin
     if (!apb_owned) begin
       psel    <= 1'b0;
@@ -393,13 +395,13 @@ module tb_top
       idle = apb_random ? ((rnd() % 3 == 0) ? 0 : rnd_range(1, 4)) : 0;
       repeat (idle) begin
         @(posedge clk);
-        #1;
+        #2;
         paddr  = APB_ADDR_W'(rnd());
         pwdata = rnd();
         pwrite = 1'(rnd());
       end
       @(posedge clk);
-      #1;
+      #2;
     end
     if (!rst_n) return;
 
@@ -415,23 +417,23 @@ module tb_top
 
     // access
     @(posedge clk);
-    #1;
+    #2;
     penable      = 1'b1;
     first_access = cyc + 1;
     access       = 1;
-    while (!pready) begin
+    while (rst_n && !pready) begin
       @(posedge clk);
-      #1;
+      #2;
       access ++;
-      if (!rst_n) begin
-        apb_owned = 1'b0;
-        return;
-      end
       if (access > TABLE_WAIT + 16) begin
         fail($sformatf("no PREADY for 0x%03x after %0d access cycles", addr, access));
         apb_owned = 1'b0;
         return;
       end
+    end
+    if (!rst_n) begin
+      apb_owned = 1'b0;
+      return;
     end
     done_cycle  = cyc + 1;
     last_access = access;
