@@ -167,6 +167,9 @@ module tb_top
   int                        last_access;
   bit                        apb_random;
   bit                        rst_prev;
+  int                        reset_edges;
+  int                        reset_length;
+  time                       reset_start;
   longint                    tx_rises;
   longint                    fcw_words;
   longint                    fcw_starts;
@@ -209,26 +212,29 @@ module tb_top
   // Scoreboard
   // ==========================================================================
 
-  function automatic void check_reset_outputs();
-    if (pready !== 1'b0) fail("o_pready high in reset");
-    if (irq !== 1'b0) fail("o_irq high in reset");
-    if (fcw !== '0) fail($sformatf("o_fcw 0x%08x in reset", fcw));
-    if (fcw_valid !== 1'b0) fail("o_fcw_valid high in reset");
-    if (fcw_start !== 1'b0) fail("o_fcw_start high in reset");
-    if (fcw_ramp !== 1'b0) fail("o_fcw_ramp high in reset");
-    if (fcw_profile !== '0) fail("o_fcw_profile not zero in reset");
-    if (tx_en !== '0) fail("o_tx_en high in reset");
-    if (tx_phase !== '0) fail("o_tx_phase not zero in reset");
-    if (rx_en !== 1'b0) fail("o_rx_en high in reset");
-    if (adc_win !== 1'b0) fail("o_adc_win high in reset");
-    if (adc_sample !== 1'b0) fail("o_adc_sample high in reset");
-    if (pwr_req !== '0) fail("o_pwr_req high in reset");
-    if (deep_idle !== 1'b0) fail("o_deep_idle high in reset");
-    if (dn_level !== 1'b0) fail("o_dn_level high in reset");
-    if (dn_code !== '0) fail("o_dn_code not zero in reset");
-    if (up_echo_en !== 1'b0) fail("o_up_echo_en high in reset");
-    if (fs_strobe !== 1'b0) fail("o_fs_strobe high in reset");
-    if (fs_code !== '0) fail("o_fs_code not zero in reset");
+  // The output flops take their reset values at the edge that ends the first
+  // reset cycle, so they hold them from the second reset cycle through the
+  // first cycle after reset. Only o_pready is gated with the reset input.
+  function automatic void check_reset_outputs(input string when);
+    if (pready !== 1'b0) fail({"o_pready high ", when});
+    if (irq !== 1'b0) fail({"o_irq high ", when});
+    if (fcw !== '0) fail($sformatf("o_fcw 0x%08x %s", fcw, when));
+    if (fcw_valid !== 1'b0) fail({"o_fcw_valid high ", when});
+    if (fcw_start !== 1'b0) fail({"o_fcw_start high ", when});
+    if (fcw_ramp !== 1'b0) fail({"o_fcw_ramp high ", when});
+    if (fcw_profile !== '0) fail({"o_fcw_profile not zero ", when});
+    if (tx_en !== '0) fail({"o_tx_en high ", when});
+    if (tx_phase !== '0) fail({"o_tx_phase not zero ", when});
+    if (rx_en !== 1'b0) fail({"o_rx_en high ", when});
+    if (adc_win !== 1'b0) fail({"o_adc_win high ", when});
+    if (adc_sample !== 1'b0) fail({"o_adc_sample high ", when});
+    if (pwr_req !== '0) fail({"o_pwr_req high ", when});
+    if (deep_idle !== 1'b0) fail({"o_deep_idle high ", when});
+    if (dn_level !== 1'b0) fail({"o_dn_level high ", when});
+    if (dn_code !== '0) fail({"o_dn_code not zero ", when});
+    if (up_echo_en !== 1'b0) fail({"o_up_echo_en high ", when});
+    if (fs_strobe !== 1'b0) fail({"o_fs_strobe high ", when});
+    if (fs_code !== '0) fail({"o_fs_code not zero ", when});
   endfunction
 
   function automatic string tag_text(input int unsigned tag);
@@ -332,6 +338,16 @@ module tb_top
     tx_prev = tx_en;
   endfunction
 
+  // Rising edges with the reset input low, counted for each reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_edges++;
+    end else if (reset_edges != 0) begin
+      reset_length = reset_edges;
+      reset_edges  = 0;
+    end
+  end
+
   always @(negedge clk) begin
     total_cycles++;
     if (total_cycles > watchdog_limit) begin
@@ -339,11 +355,13 @@ module tb_top
       finish_test();
     end
     if (!rst_n) begin
-      if (!rst_prev) check_reset_outputs();
+      if (!rst_prev) check_reset_outputs("in reset");
+      else if (pready !== 1'b0) fail("o_pready high in the first reset cycle");
       cyc = -1;
     end else begin
       if (!rst_prev) fw_model_reset();
       cyc++;
+      if (!rst_prev) check_reset_outputs("in the first cycle after reset");
       pwr_present();
       compare_outputs();
     end
@@ -602,10 +620,11 @@ module tb_top
     apb_owned = 1'b0;
     @(posedge clk);
     #1;
-    rst_n   = 1'b0;
-    psel    = 1'b0;
-    penable = 1'b0;
-    trigger = 1'b0;
+    rst_n       = 1'b0;
+    reset_start = $time;
+    psel        = 1'b0;
+    penable     = 1'b0;
+    trigger     = 1'b0;
     idle_cycles(cycles);
     rst_n = 1'b1;
   endtask
@@ -770,6 +789,8 @@ module tb_top
     apb_owned      = 1'b0;
     apb_random     = 1'b1;
     rst_prev       = 1'b1;
+    reset_edges    = 0;
+    reset_length   = 0;
     cyc            = -1;
     total_cycles   = 0;
     errors         = 0;
