@@ -1151,6 +1151,304 @@ task automatic test_reset_each();
 endtask
 
 // ============================================================================
+// reset_short
+// ============================================================================
+
+// Resets of one cycle at points of traffic, each point in every variant,
+// then resets of two and three cycles as controls. Each reset is followed by
+// an access whose setup cycle is the first cycle after reset, and the
+// registers are then read against their reset values. The bench checks the
+// outputs in and after every reset. A design assertion that fires fails the
+// run through the simulator's exit status, which the bench does not see, so
+// the log of such a run can still end with RESULT PASS.
+localparam int SHORT_POINTS = 8;
+localparam int SHORT_ROUNDS = 6;
+localparam int SHORT_LENGTH[SHORT_ROUNDS] = '{1, 1, 1, 1, 2, 3};
+localparam int SHORT_ACCESSES = 6;
+localparam int unsigned SHORT_IDLE = 12;
+localparam int unsigned SHORT_STEPS = 40;
+localparam int SHORT_CHIRPS = 6;
+localparam int unsigned MASTER_ROUND = 32'h1001;
+
+task automatic short_reset(input longint at, input int length, input string what);
+  if (cyc > at - 2) begin
+    fail($sformatf("reset planned for cycle %0d (%s) came too late", at, what));
+    return;
+  end
+  wait_until_cycle(at - 2);
+  do_reset(length);
+  $display("cycle %0d: reset of %0d cycle%s %s, i_rst_n low from %0t", at, length,
+           length == 1 ? "" : "s", what, reset_start);
+  foreach (pwr_wake_lat[d]) begin
+    pwr_wake_lat[d] = 0;
+    pwr_off_lat[d]  = 0;
+    pwr_mode[d]     = PWR_EXACT;
+  end
+endtask
+
+// Setup cycle in the first cycle after reset, so the access starts in the
+// second one
+task automatic short_first_access(input int kind);
+  int unsigned data;
+  bit          err;
+  case (kind)
+    0: begin
+      apb_xfer(1'b0, REG_TIME_LO, 0, 4'h0, data, err, 1'b1);
+      if (!err && data != 1) fail($sformatf("TIME_LO %0d in the first access after reset", data));
+    end
+    1: apb_xfer(1'b0, REG_STATUS, 0, 4'h0, data, err, 1'b1);
+    2: apb_xfer(1'b1, REG_IRQ_EN, rnd() & IRQ_ALL, 4'hF, data, err, 1'b1);
+    3: apb_xfer(1'b0, REG_ID, 0, 4'h0, data, err, 1'b1);
+    4: apb_xfer(1'b1, REG_FRAME_COUNT, rnd_range(2, 9), 4'hF, data, err, 1'b1);
+    default: apb_xfer(1'b0, 32'(REG_TABLE_BASE) + 4 * rnd_range(0, TABLE_DEPTH - 1), 0, 4'h0, data,
+                      err, 1'b1);
+  endcase
+  if (err) fail($sformatf("first access after reset (kind %0d) ended with PSLVERR", kind));
+  if (kind < SHORT_ACCESSES - 1 && last_access != REG_WAIT + 1) begin
+    fail($sformatf("first access after reset: PREADY in access cycle %0d", last_access));
+  end
+endtask
+
+task automatic short_after_reset(input int length);
+  if (reset_length != length) begin
+    fail($sformatf("reset input low at %0d clock edges, the test plans %0d", reset_length, length));
+  end
+  check_time_regs();
+  check_ts_regs();
+  check_status_regs_reset();
+  check_reset_registers();
+  check_profiles(2);
+  check_table(0, 1);
+  check_table(TABLE_DEPTH - 1, 1);
+  expect_model_entries(0, 0);
+endtask
+
+task automatic short_frame_config(input int unsigned first_profile);
+  uniform_profiles(SHORT_IDLE, SHORT_STEPS, 32'hFFFF_FFFF);
+  for (int i = 0; i < SHORT_CHIRPS; i++) begin
+    wr(32'(REG_TABLE_BASE) + 4 * i, table_entry(rnd_range(first_profile, NUM_PROFILES - 1), rnd(),
+                                                rnd()));
+  end
+  write_subframe(0, 0, SHORT_CHIRPS, 1, 1, 0);
+  ts_config(TS_FRAME_EN | TS_CHIRP_EN, 0);
+  wr(REG_IRQ_EN, IRQ_ALL);
+endtask
+
+// ============================================================================
+// Points of traffic
+// ============================================================================
+
+// Inside the ramp of a chirp of a profile other than 0, on a tick or not
+task automatic short_in_ramp(input int length, input int variant);
+  longint      ft0;
+  longint      at;
+  int unsigned n;
+  int unsigned ramp;
+  int unsigned offset;
+
+  short_frame_config(1);
+  commit_wait();
+  start_sw();
+  wait_pending();
+  ft0    = frame_ft0();
+  n      = rnd_range(0, SHORT_CHIRPS - 1);
+  ramp   = 4 * (SHORT_IDLE + SHORT_STEPS) * n + 4 * SHORT_IDLE;
+  offset = (variant % 2 == 0) ? 4 * rnd_range(1, SHORT_STEPS) : 4 * rnd_range(0, SHORT_STEPS - 1) +
+      rnd_range(1, 3);
+  at = ft0 + ramp + offset;
+  wait_until_cycle(at - 2);
+  if (!fcw_ramp || fcw_profile == 0) begin
+    fail($sformatf("FT %0d: ramp %0b profile %0d, the test plan needs a ramp of a profile above 0",
+                   at - ft0 - 1, fcw_ramp, fcw_profile));
+  end
+  short_reset(at, length, $sformatf("at FT %0d in the ramp of chirp %0d, profile %0d", at - ft0, n,
+                                    fcw_profile));
+endtask
+
+// In the pready cycle of the COMMIT write, during the check or at the swap
+task automatic short_in_commit(input int length, input int variant);
+  int unsigned data;
+  bit          err;
+  longint      first;
+  longint      ready;
+  longint      at;
+
+  short_frame_config(0);
+  wait_model_settled();
+  first = cyc + 4;
+  ready = first + REG_WAIT;
+  case (variant % 3)
+    0:       at = ready;
+    1:       at = ready + rnd_range(1, NUM_PROFILES + 5);
+    default: at = ready + NUM_PROFILES + 6;
+  endcase
+  fork
+    begin
+      wait_until_cycle(first - 2);
+      apb_xfer(1'b1, REG_COMMIT, 1, 4'hF, data, err, 1'b1);
+    end
+    short_reset(at, length, $sformatf("%0d cycles after the PREADY cycle of COMMIT", at - ready));
+  join
+endtask
+
+// While the mirror copies the new active bank, with a table read waiting
+task automatic short_in_mirror(input int length, input int variant);
+  int unsigned data;
+  bit          err;
+  longint      ready;
+  longint      at;
+
+  short_frame_config(0);
+  random_table(TABLE_DEPTH - 4, 4);
+  wait_model_settled();
+  wr(REG_COMMIT, 1);
+  ready = cyc + 1;
+  at    = ready + NUM_PROFILES + 6 + ((variant % 2 == 0) ? rnd_range(1, 8) :
+      rnd_range(9, TABLE_DEPTH));
+  fork
+    begin
+      wait_until_cycle(ready + NUM_PROFILES + 6);
+      apb_xfer(1'b0, 32'(REG_TABLE_BASE) + 4 * (TABLE_DEPTH - 1), 0, 4'h0, data, err, 1'b1);
+    end
+    short_reset(at, length, $sformatf("%0d cycles after the swap, in the mirror",
+                                      at - (ready + NUM_PROFILES + 6)));
+  join
+endtask
+
+// While the clear after a reset runs, with a table read waiting for it
+task automatic short_in_clear(input int length, input int variant);
+  int unsigned data;
+  bit          err;
+  longint      at;
+
+  short_reset(cyc + 4, rnd_range(1, 3), "to start the clear");
+  at = (variant % 2 == 0) ? rnd_range(1, 4) : rnd_range(5, TABLE_DEPTH - 1);
+  fork
+    apb_xfer(1'b0, 32'(REG_TABLE_BASE) + 4 * rnd_range(0, TABLE_DEPTH - 1), 0, 4'h0, data, err,
+             1'b1);
+    short_reset(at, length, $sformatf("in cycle %0d of the clear", at));
+  join
+endtask
+
+// While a domain wakes for a frame, or under PWR_FORCE
+task automatic short_in_wake(input int length, input int variant);
+  longint start;
+  int     d;
+
+  short_frame_config(0);
+  pwr_latency(DOM_PLL, 600, 50);
+  pwr_latency(DOM_TX, 500, 50);
+  pwr_latency(DOM_RX, 300, 40);
+  pwr_latency(DOM_ADC, 200, 40);
+  pwr_hold(0, 16'hFFFF);
+  wr(REG_FS_LATENCY, pwr_fs_latency(rnd_range(0, 100)));
+  d = (variant % 2 == 0) ? DOM_PLL : rnd_range(DOM_TX, DOM_ADC);
+  if (variant % 2 == 0) begin
+    commit_wait();
+    start_sw();
+  end else begin
+    wr(REG_PWR_FORCE, 1 << d);
+    wr(REG_COMMIT, 1);
+  end
+  start = cyc;
+  while (!pwr_req[d] && cyc - start < 2000) idle_cycles(1);
+  idle_cycles(rnd_range(1, pwr_wake_lat[d] - 4));
+  if (!pwr_req[d] || pwr_ack_sync[d]) begin
+    fail($sformatf("domain %0d: request %0b, acknowledge %0b, the test plan needs it waking", d,
+                   pwr_req[d], pwr_ack_sync[d]));
+  end
+  short_reset(cyc + 2, length, $sformatf("while domain %0d wakes", d));
+endtask
+
+// During a measurement round of a master, on a probe or between probes
+task automatic short_in_round(input int length, input int variant);
+  longint start;
+
+  wr(REG_CSYNC_CFG, MASTER_ROUND);
+  commit_wait();
+  wr(REG_CTRL, 1 << CTRL_ROUND);
+  start = cyc + 1;
+  if (variant % 2 == 0) begin
+    idle_cycles(rnd_range(40, 2000));
+    while (!dn_level && cyc - start < 2200) idle_cycles(1);
+    if (!dn_level) fail("no pulse on the down wire during the round");
+    short_reset(cyc + 2, length, "while a pulse is on the down wire");
+  end else begin
+    short_reset(start + rnd_range(1, 32 + ROUND_END), length, "during a round");
+  end
+endtask
+
+// In deep idle
+task automatic short_in_deep_idle(input int length, input int variant);
+  wr(REG_PWR_IDLE, PWR_IDLE_EN | rnd_range(16, 300));
+  commit_wait();
+  wait_deep_idle(4000);
+  idle_cycles((variant % 2 == 0) ? 0 : rnd_range(1, 300));
+  short_reset(cyc + 2, length, "in deep idle");
+endtask
+
+// While a frame is pending, at its strobe or in the cycle after it
+task automatic short_in_pending(input int length, input int variant);
+  longint ft0;
+  longint at;
+
+  short_frame_config(0);
+  commit_wait();
+  start_sw();
+  wait_pending();
+  ft0 = frame_ft0();
+  case (variant % 3)
+    0:       at = ft0;
+    1:       at = ft0 + 1;
+    default: at = rnd_range(32'(cyc + 2), 32'(ft0 - 1));
+  endcase
+  short_reset(at, length, $sformatf("at FT %0d, at the start of a frame", at - ft0));
+endtask
+
+task automatic test_reset_short();
+  int order[SHORT_POINTS];
+  int length;
+  int kind;
+  int pick;
+  int swap;
+
+  fw_model_pwr_enable(1, 1);
+  kind = 0;
+  for (int round = 0; round < SHORT_ROUNDS; round++) begin
+    length = SHORT_LENGTH[round];
+    foreach (order[i]) order[i] = i;
+    for (int i = SHORT_POINTS - 1; i > 0; i--) begin
+      pick        = rnd_range(0, i);
+      swap        = order[i];
+      order[i]    = order[pick];
+      order[pick] = swap;
+    end
+    foreach (order[i]) begin
+      case (order[i])
+        0: short_in_ramp(length, round);
+        1: short_in_commit(length, round);
+        2: short_in_mirror(length, round);
+        3: short_in_clear(length, round);
+        4: short_in_wake(length, round);
+        5: short_in_round(length, round);
+        6: short_in_deep_idle(length, round);
+        default: short_in_pending(length, round);
+      endcase
+      short_first_access(kind);
+      kind = (kind + 1) % SHORT_ACCESSES;
+      short_after_reset(length);
+    end
+  end
+
+  note("a clean frame after the resets");
+  short_frame_config(1);
+  commit_wait();
+  play_frame();
+  check_counters();
+  expect_activity(20);
+endtask
+
+// ============================================================================
 // counters
 // ============================================================================
 
@@ -1243,7 +1541,7 @@ task automatic run_test_time(input string name, output bit found);
   found = 1'b1;
   case (name)
     "time_read", "time_align", "ts_frames", "ts_overflow", "irq_all", "commit_idle",
-        "reset_each", "counters":
+        "reset_each", "reset_short", "counters":
     fw_ts_enable(TS_DEPTH);
     default: found = 1'b0;
   endcase
@@ -1255,6 +1553,7 @@ task automatic run_test_time(input string name, output bit found);
     "irq_all":     test_irq_all();
     "commit_idle": test_commit_idle();
     "reset_each":  test_reset_each();
+    "reset_short": test_reset_short();
     "counters":    test_counters();
     default:       ;
   endcase
