@@ -243,7 +243,7 @@ module fw_cfg_table
   else $error("fw_cfg_table: bank pointer moved without a swap");
 
   a_clear_length :
-  assert property ($fell(clearing_r) |-> (busy_cycles == TABLE_DEPTH))
+  assert property ($past(i_rst_n) && $fell(clearing_r) |-> (busy_cycles == TABLE_DEPTH))
   else $error("fw_cfg_table: clear did not take TABLE_DEPTH cycles");
 
   a_busy_bound :

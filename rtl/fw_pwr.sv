@@ -336,12 +336,31 @@ module fw_pwr
   assign offer_stall = i_wake_valid && !o_wake_ready && !i_flush;
   assign offer       = {i_wake_valid, i_wake};
 
+  // Previous cycle. The checks that use it skip the first cycle after a
+  // reset, whose previous cycle still holds the state from before the reset.
+  logic                        rst_n_q;
+  logic                        deep_idle_q;
+  logic                        offer_stall_q;
+  logic [$bits(wake_desc_t):0] offer_q;
+  logic                        idle_rose;
+  logic                        offer_held;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q       <= i_rst_n;
+    deep_idle_q   <= deep_idle_r;
+    offer_stall_q <= offer_stall;
+    offer_q       <= offer;
+  end
+
+  assign idle_rose  = deep_idle_r && !deep_idle_q;
+  assign offer_held = !offer_stall_q || (offer == offer_q);
+
   a_cen_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_frame_busy || i_round_active |-> o_cen_sched && o_cen_chirp && o_cen_round);
 
   a_entry_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_r == $rose(deep_idle_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rst_n_q |-> entry_r == idle_rose);
 
   a_deep_idle_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deep_idle_r |-> !(|o_pwr_req));
@@ -355,7 +374,7 @@ module fw_pwr
     o_wake_ready |-> ing_state_r == ING_IDLE);
 
   a_wake_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(offer_stall) |-> $stable(offer));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rst_n_q |-> offer_held);
 
   a_notice_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -289,14 +289,23 @@ module fw_pwr_domain
 
 `ifndef SYNTHESIS
 
+  // Previous cycle. The checks that use it skip the first cycle after a
+  // reset, whose previous cycle still holds the state from before the reset.
+  logic            rst_n_q;
+  logic            req_q;
+  logic            ack_sync_q;
   logic [FT_W-1:0] cur_start_q;
   logic [FT_W-1:0] head_rise_q;
   logic            force_q;
+  logic            req_rose;
   logic            start_near;
   logic            last_end_at_tail;
   logic            head_ordered;
 
   always_ff @(posedge i_clk) begin
+    rst_n_q     <= i_rst_n;
+    req_q       <= req_r;
+    ack_sync_q  <= i_ack_sync;
     head_rise_q <= q_start_nxt[0] - i_rise_lead;
     force_q     <= i_force;
   end
@@ -307,18 +316,19 @@ module fw_pwr_domain
     end
   end
 
+  assign req_rose         = rst_n_q && req_r && !req_q;
   assign start_near       = $signed(cur_start_q - i_ft) <= $signed(i_rise_lead + FT_W'(13));
   assign last_end_at_tail = last_end_r == q_end_r[IDX_W'(count_r-CNT_W'(1))];
   assign head_ordered     = $signed(q_end_r[0] - q_start_r[0]) > 0;
 
   a_rise_ack_low :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(req_r) |-> $past(!i_ack_sync));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_rose |-> !ack_sync_q);
 
   a_settled_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_settled |-> req_r);
 
   a_rise_not_early :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(req_r) && !force_q |-> start_near);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_rose && !force_q |-> start_near);
 
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
@@ -331,7 +341,7 @@ module fw_pwr_domain
 
   a_head_rise :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_ok_r |-> head_rise_r == head_rise_q);
+    rst_n_q && head_ok_r |-> head_rise_r == head_rise_q);
 
   a_head_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r != '0 |-> head_ordered);

@@ -403,6 +403,23 @@ module fw_ramp
 
   assign fcw_tag = {o_fcw_start, o_fcw_ramp, o_fcw_profile};
 
+  // Previous cycle. The checks that use it skip the first cycle after a
+  // reset, whose previous cycle still holds the state from before the reset.
+  logic                     rst_n_q;
+  logic [        FCW_W-1:0] fcw_q;
+  logic [PROFILE_IDX_W+1:0] fcw_tag_q;
+  logic                     fcw_changed;
+  logic                     tag_changed;
+
+  always_ff @(posedge gclk) begin
+    rst_n_q   <= i_rst_n;
+    fcw_q     <= o_fcw;
+    fcw_tag_q <= fcw_tag;
+  end
+
+  assign fcw_changed = rst_n_q && (o_fcw != fcw_q);
+  assign tag_changed = rst_n_q && (fcw_tag != fcw_tag_q);
+
   a_end_word :
   assert property (@(posedge gclk) disable iff (!i_rst_n)
     (phase == PH_OUTPUT) && end_r |-> acc_r == model_end_r)
@@ -422,11 +439,11 @@ module fw_ramp
   else $error("fw_ramp: fcw_valid off the tick grid");
 
   a_fcw_with_valid :
-  assert property (@(posedge gclk) disable iff (!i_rst_n) (o_fcw != $past(o_fcw)) |-> o_fcw_valid)
+  assert property (@(posedge gclk) disable iff (!i_rst_n) fcw_changed |-> o_fcw_valid)
   else $error("fw_ramp: fcw changed without fcw_valid");
 
   a_tag_with_valid :
-  assert property (@(posedge gclk) disable iff (!i_rst_n) !o_fcw_valid |-> $stable(fcw_tag))
+  assert property (@(posedge gclk) disable iff (!i_rst_n) tag_changed |-> o_fcw_valid)
   else $error("fw_ramp: tag changed without fcw_valid");
 
   a_start_in_ramp :

@@ -353,6 +353,24 @@ module fw_txrx
     end
   end
 
+  // Previous cycle. The checks that use it skip the first cycle after a
+  // reset, whose previous cycle still holds the state from before the reset.
+  logic                   rst_n_q;
+  tx_phase_t              tx_phase_q;
+  logic      [NUM_TX-1:0] phase_changed;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q <= i_rst_n;
+  end
+
+  always_ff @(posedge gclk) begin
+    tx_phase_q <= o_tx_phase;
+  end
+
+  for (genvar t = 0; t < NUM_TX; t++) begin : g_phase_changed
+    assign phase_changed[t] = rst_n_q && (o_tx_phase[t] != tx_phase_q[t]);
+  end
+
   a_desc_slot :
   assert property (@(posedge gclk) disable iff (!i_rst_n) i_desc_valid |-> o_desc_ready)
   else $error("fw_txrx: descriptor accepted without a free slot");
@@ -385,7 +403,7 @@ module fw_txrx
 
   for (genvar t = 0; t < NUM_TX; t++) begin : g_phase_check
     a_phase_stable :
-    assert property (@(posedge gclk) disable iff (!i_rst_n) $changed(o_tx_phase[t]) |-> !o_tx_en[t])
+    assert property (@(posedge gclk) disable iff (!i_rst_n) phase_changed[t] |-> !o_tx_en[t])
     else $error("fw_txrx: phase of transmitter %0d changed while enabled", t);
   end
 `endif
