@@ -28,6 +28,7 @@ module fw_pwr
   output logic        [NUM_DOMAINS-1:0] o_pwr_req,
   input  logic        [NUM_DOMAINS-1:0] i_pwr_ack,
   output logic        [NUM_DOMAINS-1:0] o_settled,
+  output logic        [NUM_DOMAINS-1:0] o_settled_next,
   output logic                          o_cen_sched,
   output logic                          o_cen_chirp,
   output logic                          o_cen_round,
@@ -182,6 +183,8 @@ module fw_pwr
   // Domains
   // ==========================================================================
 
+  logic [NUM_DOMAINS-1:0]           ack_meta_r;
+  logic [NUM_DOMAINS-1:0]           ack_sync_r;
   logic [NUM_DOMAINS-1:0]           ack_sync;
   logic [NUM_DOMAINS-1:0]           use_valid;
   logic [NUM_DOMAINS-1:0][FT_W-1:0] use_start;
@@ -191,14 +194,22 @@ module fw_pwr
   logic [NUM_DOMAINS-1:0]           dom_empty;
   logic                             release_hold;
 
-  fw_sync #(
-    .WIDTH(NUM_DOMAINS)
-  ) u_ack_sync (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_async(i_pwr_ack),
-    .o_sync (ack_sync)
-  );
+  // Acknowledge synchronizer. It is written out here instead of taken from
+  // fw_sync because its first stage also forms the settled state of the next
+  // cycle, which gates the output registers of fw_txrx. That stage therefore
+  // drives a few gates of timed logic besides the second stage and has a
+  // little less than a cycle to resolve.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_meta_r <= '0;
+      ack_sync_r <= '0;
+    end else begin
+      ack_meta_r <= i_pwr_ack;
+      ack_sync_r <= ack_meta_r;
+    end
+  end
+
+  assign ack_sync = ack_sync_r;
 
   always_comb begin
     use_valid[DOM_PLL] = 1'b1;
@@ -241,8 +252,10 @@ module fw_pwr
       .i_use_start   (use_start[d]),
       .i_use_end     (use_end[d]),
       .i_ack_sync    (ack_sync[d]),
+      .i_ack_next    (ack_meta_r[d]),
       .o_req         (o_pwr_req[d]),
       .o_settled     (o_settled[d]),
+      .o_settled_next(o_settled_next[d]),
       .o_error       (dom_error[d]),
       .o_error_pulse (dom_error_pulse[d]),
       .o_empty       (dom_empty[d])
@@ -342,18 +355,22 @@ module fw_pwr
   logic                        deep_idle_q;
   logic                        offer_stall_q;
   logic [$bits(wake_desc_t):0] offer_q;
+  logic [     NUM_DOMAINS-1:0] settled_next_q;
   logic                        idle_rose;
   logic                        offer_held;
+  logic                        settled_matches;
 
   always_ff @(posedge i_clk) begin
-    rst_n_q       <= i_rst_n;
-    deep_idle_q   <= deep_idle_r;
-    offer_stall_q <= offer_stall;
-    offer_q       <= offer;
+    rst_n_q        <= i_rst_n;
+    deep_idle_q    <= deep_idle_r;
+    offer_stall_q  <= offer_stall;
+    offer_q        <= offer;
+    settled_next_q <= o_settled_next;
   end
 
-  assign idle_rose  = deep_idle_r && !deep_idle_q;
-  assign offer_held = !offer_stall_q || (offer == offer_q);
+  assign idle_rose       = deep_idle_r && !deep_idle_q;
+  assign offer_held      = !offer_stall_q || (offer == offer_q);
+  assign settled_matches = o_settled == settled_next_q;
 
   a_cen_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -375,6 +392,9 @@ module fw_pwr
 
   a_wake_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rst_n_q |-> offer_held);
+
+  a_settled_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rst_n_q |-> settled_matches);
 
   a_notice_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -26,8 +26,10 @@ module fw_pwr_domain
   input  logic [ FT_W-1:0] i_use_start,
   input  logic [ FT_W-1:0] i_use_end,
   input  logic             i_ack_sync,
+  input  logic             i_ack_next,
   output logic             o_req,
   output logic             o_settled,
+  output logic             o_settled_next,
   output logic             o_error,
   output logic             o_error_pulse,
   output logic             o_empty
@@ -69,6 +71,7 @@ module fw_pwr_domain
   logic                       join_r;
 
   logic                       req_r;
+  logic                       req_nxt;
   logic [LAT_W-1:0]           wait_r;
   logic                       error_r;
   logic                       error_pulse_r;
@@ -249,6 +252,15 @@ module fw_pwr_domain
   assign release_now = !i_force && (i_flush || (!in_use && !activate && release_ok_r));
   assign timeout_hit = req_r && !i_ack_sync && i_ack_timeout != '0 && wait_r == i_ack_timeout;
 
+  always_comb begin
+    req_nxt = req_r;
+    if (!req_r) begin
+      req_nxt = need_on && !i_ack_sync && !(i_flush && !i_force);
+    end else if (release_now) begin
+      req_nxt = 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_r         <= 1'b0;
@@ -256,11 +268,7 @@ module fw_pwr_domain
       error_r       <= 1'b0;
       error_pulse_r <= 1'b0;
     end else begin
-      if (!req_r) begin
-        req_r <= need_on && !i_ack_sync && !(i_flush && !i_force);
-      end else if (release_now) begin
-        req_r <= 1'b0;
-      end
+      req_r <= req_nxt;
 
       if (!req_r || i_ack_sync) begin
         wait_r <= '0;
@@ -277,11 +285,12 @@ module fw_pwr_domain
     end
   end
 
-  assign o_req         = req_r;
-  assign o_settled     = req_r && i_ack_sync;
-  assign o_error       = error_r;
-  assign o_error_pulse = error_pulse_r;
-  assign o_empty       = count_r == '0 && !cur_valid_r;
+  assign o_req          = req_r;
+  assign o_settled      = req_r && i_ack_sync;
+  assign o_settled_next = req_nxt && i_ack_next;
+  assign o_error        = error_r;
+  assign o_error_pulse  = error_pulse_r;
+  assign o_empty        = count_r == '0 && !cur_valid_r;
 
   // ==========================================================================
   // Assertions

@@ -22,6 +22,7 @@ module fw_txrx
   // The PLL settled state is checked by the ramp
   // verilator lint_off UNUSEDSIGNAL
   input  logic        [NUM_DOMAINS-1:0]              i_settled,
+  input  logic        [NUM_DOMAINS-1:0]              i_settled_next,
   // verilator lint_on UNUSEDSIGNAL
   output logic        [     NUM_TX-1:0]              o_tx_en,
   output logic        [     NUM_TX-1:0][PHASE_W-1:0] o_tx_phase,
@@ -84,6 +85,9 @@ module fw_txrx
   logic                       tx_settled;
   logic                       rx_settled;
   logic                       adc_settled;
+  logic                       tx_settled_next;
+  logic                       rx_settled_next;
+  logic                       adc_settled_next;
 
   logic       [   NUM_TX-1:0] tx_rise_mask;
   logic       [   NUM_TX-1:0] tx_en_nxt;
@@ -202,12 +206,19 @@ module fw_txrx
   assign tx_settled = i_settled[DOM_TX];
   assign rx_settled = i_settled[DOM_RX];
   assign adc_settled = i_settled[DOM_ADC];
+  assign tx_settled_next = i_settled_next[DOM_TX];
+  assign rx_settled_next = i_settled_next[DOM_RX];
+  assign adc_settled_next = i_settled_next[DOM_ADC];
 
   assign tx_rise_mask = (hit_tx_on[0] ? slot_r[0].tx_en : '0)
                       | (hit_tx_on[1] ? slot_r[1].tx_en : '0);
 
   // Windows of one output never overlap between chirps, so a rise and a
-  // fall from different slots never meet in one cycle
+  // fall from different slots never meet in one cycle. A rise needs the
+  // domain settled in the cycle before it. The settled state of the next
+  // cycle clears the output register in time for the first cycle in which
+  // the domain is not settled, and the output stays low to the end of its
+  // window.
   always_comb begin
     tx_en_nxt = tx_en_r;
     if (|hit_tx_off) begin
@@ -216,7 +227,7 @@ module fw_txrx
     if (|hit_tx_on) begin
       tx_en_nxt = tx_rise_mask;
     end
-    if (!tx_settled || i_flush) begin
+    if (!tx_settled || !tx_settled_next || i_flush) begin
       tx_en_nxt = '0;
     end
 
@@ -227,7 +238,7 @@ module fw_txrx
     if (|hit_rx_on) begin
       rx_en_nxt = 1'b1;
     end
-    if (!rx_settled || i_flush) begin
+    if (!rx_settled || !rx_settled_next || i_flush) begin
       rx_en_nxt = 1'b0;
     end
 
@@ -238,7 +249,7 @@ module fw_txrx
     if (|hit_adc_on) begin
       adc_win_nxt = 1'b1;
     end
-    if (!adc_settled || i_flush) begin
+    if (!adc_settled || !adc_settled_next || i_flush) begin
       adc_win_nxt = 1'b0;
     end
   end
@@ -335,6 +346,7 @@ module fw_txrx
   // Ungated receiver window, and whether RX was lost inside it
   logic rx_window_r;
   logic rx_lost_r;
+  logic rx_lost;
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n || i_flush) begin
@@ -353,19 +365,30 @@ module fw_txrx
     end
   end
 
+  assign rx_lost = rx_lost_r || !rx_settled;
+
   // Previous cycle. The checks that use it skip the first cycle after a
   // reset, whose previous cycle still holds the state from before the reset.
   logic                   rst_n_q;
+  logic                   tx_settled_q;
+  logic                   rx_settled_q;
+  logic                   adc_settled_q;
   tx_phase_t              tx_phase_q;
+  logic                   adc_on;
   logic      [NUM_TX-1:0] phase_changed;
 
   always_ff @(posedge i_clk) begin
-    rst_n_q <= i_rst_n;
+    rst_n_q       <= i_rst_n;
+    tx_settled_q  <= tx_settled;
+    rx_settled_q  <= rx_settled;
+    adc_settled_q <= adc_settled;
   end
 
   always_ff @(posedge gclk) begin
     tx_phase_q <= o_tx_phase;
   end
+
+  assign adc_on = o_adc_win || o_adc_sample;
 
   for (genvar t = 0; t < NUM_TX; t++) begin : g_phase_changed
     assign phase_changed[t] = rst_n_q && (o_tx_phase[t] != tx_phase_q[t]);
@@ -375,17 +398,31 @@ module fw_txrx
   assert property (@(posedge gclk) disable iff (!i_rst_n) i_desc_valid |-> o_desc_ready)
   else $error("fw_txrx: descriptor accepted without a free slot");
 
+  // The domain checks run on the free-running clock, so that they cover the
+  // cycles of deep idle too
   a_tx_settled :
-  assert property (@(posedge gclk) disable iff (!i_rst_n) (|o_tx_en) |-> $past(tx_settled))
-  else $error("fw_txrx: transmitter enabled while TX was not settled");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|o_tx_en) |-> tx_settled)
+  else $error("fw_txrx: transmitter enabled while TX is not settled");
 
   a_rx_settled :
-  assert property (@(posedge gclk) disable iff (!i_rst_n) o_rx_en |-> $past(rx_settled))
-  else $error("fw_txrx: LNA enabled while RX was not settled");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_en |-> rx_settled)
+  else $error("fw_txrx: LNA enabled while RX is not settled");
 
   a_adc_settled :
-  assert property (@(posedge gclk) disable iff (!i_rst_n) o_adc_win |-> $past(adc_settled))
-  else $error("fw_txrx: ADC window open while ADC was not settled");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) adc_on |-> adc_settled)
+  else $error("fw_txrx: ADC window open while ADC is not settled");
+
+  a_tx_settled_before :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rst_n_q && (|o_tx_en) |-> tx_settled_q)
+  else $error("fw_txrx: transmitter enabled after a cycle in which TX was not settled");
+
+  a_rx_settled_before :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rst_n_q && o_rx_en |-> rx_settled_q)
+  else $error("fw_txrx: LNA enabled after a cycle in which RX was not settled");
+
+  a_adc_settled_before :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rst_n_q && adc_on |-> adc_settled_q)
+  else $error("fw_txrx: ADC window open after a cycle in which ADC was not settled");
 
   a_sample_in_window :
   assert property (@(posedge gclk) disable iff (!i_rst_n) o_adc_sample |-> o_adc_win)
@@ -393,7 +430,7 @@ module fw_txrx
 
   a_rx_covers_adc :
   assert property (@(posedge gclk) disable iff (!i_rst_n)
-    o_adc_win |-> rx_window_r && (o_rx_en || rx_lost_r))
+    o_adc_win |-> rx_window_r && (o_rx_en || rx_lost))
   else $error("fw_txrx: ADC window outside the LNA window");
 
   a_flush_quiet :
