@@ -11,8 +11,10 @@ module fw_pwr_domain_props #(
   input logic             i_force,
   input logic             i_flush,
   input logic             i_ack_sync,
+  input logic             i_ack_next,
   input logic             o_req,
   input logic             o_settled,
+  input logic             o_settled_next,
   input logic             o_error,
   input logic             o_error_pulse,
   input logic [CNT_W-1:0] count_r
@@ -46,22 +48,28 @@ module fw_pwr_domain_props #(
   logic force_r;
   logic flush_r;
   logic error_r;
+  logic ack_next_r;
+  logic settled_next_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
-      req_r        <= 1'b0;
-      ack_r        <= 1'b0;
-      force_r      <= 1'b0;
-      flush_r      <= 1'b0;
-      error_r      <= 1'b0;
+      past_valid_r   <= 1'b0;
+      req_r          <= 1'b0;
+      ack_r          <= 1'b0;
+      force_r        <= 1'b0;
+      flush_r        <= 1'b0;
+      error_r        <= 1'b0;
+      ack_next_r     <= 1'b0;
+      settled_next_r <= 1'b0;
     end else begin
-      past_valid_r <= 1'b1;
-      req_r        <= o_req;
-      ack_r        <= i_ack_sync;
-      force_r      <= i_force;
-      flush_r      <= i_flush;
-      error_r      <= o_error;
+      past_valid_r   <= 1'b1;
+      req_r          <= o_req;
+      ack_r          <= i_ack_sync;
+      force_r        <= i_force;
+      flush_r        <= i_flush;
+      error_r        <= o_error;
+      ack_next_r     <= i_ack_next;
+      settled_next_r <= o_settled_next;
     end
   end
 
@@ -73,6 +81,11 @@ module fw_pwr_domain_props #(
 `ifdef FORMAL
   f_settled : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_settled == (o_req && i_ack_sync));
+
+  // The next-cycle state holds whenever the acknowledge follows its first
+  // synchronizer stage, as it does in fw_pwr
+  f_settled_next : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(past_valid_r && (i_ack_sync == ack_next_r)) || (o_settled == settled_next_r));
 
   f_rise_ack_low : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(past_valid_r && o_req && !req_r) || !ack_r);
@@ -95,6 +108,10 @@ module fw_pwr_domain_props #(
   a_settled : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_settled == (o_req && i_ack_sync))
   else $error("fw_pwr_domain_props: settled without request and acknowledge");
+
+  a_settled_next : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    past_valid_r && (i_ack_sync == ack_next_r) |-> o_settled == settled_next_r)
+  else $error("fw_pwr_domain_props: settled state differs from the one told a cycle before");
 
   a_rise_ack_low : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     past_valid_r && $rose(o_req) |-> !ack_r)
@@ -128,14 +145,16 @@ bind fw_pwr_domain fw_pwr_domain_props #(
   .CNT_W(CNT_W),
   .DEPTH(DEPTH)
 ) u_domain_props (
-  .i_clk        (i_clk),
-  .i_rst_n      (i_rst_n),
-  .i_force      (i_force),
-  .i_flush      (i_flush),
-  .i_ack_sync   (i_ack_sync),
-  .o_req        (o_req),
-  .o_settled    (o_settled),
-  .o_error      (o_error),
-  .o_error_pulse(o_error_pulse),
-  .count_r      (count_r)
+  .i_clk         (i_clk),
+  .i_rst_n       (i_rst_n),
+  .i_force       (i_force),
+  .i_flush       (i_flush),
+  .i_ack_sync    (i_ack_sync),
+  .i_ack_next    (i_ack_next),
+  .o_req         (o_req),
+  .o_settled     (o_settled),
+  .o_settled_next(o_settled_next),
+  .o_error       (o_error),
+  .o_error_pulse (o_error_pulse),
+  .count_r       (count_r)
 );
