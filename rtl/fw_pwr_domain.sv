@@ -26,8 +26,10 @@ module fw_pwr_domain
   input  logic [ FT_W-1:0] i_use_start,
   input  logic [ FT_W-1:0] i_use_end,
   input  logic             i_ack_sync,
+  input  logic             i_ack_next,
   output logic             o_req,
   output logic             o_settled,
+  output logic             o_settled_next,
   output logic             o_error,
   output logic             o_error_pulse,
   output logic             o_empty
@@ -69,6 +71,7 @@ module fw_pwr_domain
   logic                       join_r;
 
   logic                       req_r;
+  logic                       req_nxt;
   logic [LAT_W-1:0]           wait_r;
   logic                       error_r;
   logic                       error_pulse_r;
@@ -249,6 +252,15 @@ module fw_pwr_domain
   assign release_now = !i_force && (i_flush || (!in_use && !activate && release_ok_r));
   assign timeout_hit = req_r && !i_ack_sync && i_ack_timeout != '0 && wait_r == i_ack_timeout;
 
+  always_comb begin
+    req_nxt = req_r;
+    if (!req_r) begin
+      req_nxt = need_on && !i_ack_sync && !(i_flush && !i_force);
+    end else if (release_now) begin
+      req_nxt = 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_r         <= 1'b0;
@@ -256,11 +268,7 @@ module fw_pwr_domain
       error_r       <= 1'b0;
       error_pulse_r <= 1'b0;
     end else begin
-      if (!req_r) begin
-        req_r <= need_on && !i_ack_sync && !(i_flush && !i_force);
-      end else if (release_now) begin
-        req_r <= 1'b0;
-      end
+      req_r <= req_nxt;
 
       if (!req_r || i_ack_sync) begin
         wait_r <= '0;
@@ -277,11 +285,12 @@ module fw_pwr_domain
     end
   end
 
-  assign o_req         = req_r;
-  assign o_settled     = req_r && i_ack_sync;
-  assign o_error       = error_r;
-  assign o_error_pulse = error_pulse_r;
-  assign o_empty       = count_r == '0 && !cur_valid_r;
+  assign o_req          = req_r;
+  assign o_settled      = req_r && i_ack_sync;
+  assign o_settled_next = req_nxt && i_ack_next;
+  assign o_error        = error_r;
+  assign o_error_pulse  = error_pulse_r;
+  assign o_empty        = count_r == '0 && !cur_valid_r;
 
   // ==========================================================================
   // Assertions
@@ -289,14 +298,23 @@ module fw_pwr_domain
 
 `ifndef SYNTHESIS
 
+  // Previous cycle. The checks that use it skip the first cycle after a
+  // reset, whose previous cycle still holds the state from before the reset.
+  logic            rst_n_q;
+  logic            req_q;
+  logic            ack_sync_q;
   logic [FT_W-1:0] cur_start_q;
   logic [FT_W-1:0] head_rise_q;
   logic            force_q;
+  logic            req_rose;
   logic            start_near;
   logic            last_end_at_tail;
   logic            head_ordered;
 
   always_ff @(posedge i_clk) begin
+    rst_n_q     <= i_rst_n;
+    req_q       <= req_r;
+    ack_sync_q  <= i_ack_sync;
     head_rise_q <= q_start_nxt[0] - i_rise_lead;
     force_q     <= i_force;
   end
@@ -307,18 +325,19 @@ module fw_pwr_domain
     end
   end
 
+  assign req_rose         = rst_n_q && req_r && !req_q;
   assign start_near       = $signed(cur_start_q - i_ft) <= $signed(i_rise_lead + FT_W'(13));
   assign last_end_at_tail = last_end_r == q_end_r[IDX_W'(count_r-CNT_W'(1))];
   assign head_ordered     = $signed(q_end_r[0] - q_start_r[0]) > 0;
 
   a_rise_ack_low :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(req_r) |-> $past(!i_ack_sync));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_rose |-> !ack_sync_q);
 
   a_settled_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_settled |-> req_r);
 
   a_rise_not_early :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(req_r) && !force_q |-> start_near);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_rose && !force_q |-> start_near);
 
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
@@ -331,7 +350,7 @@ module fw_pwr_domain
 
   a_head_rise :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_ok_r |-> head_rise_r == head_rise_q);
+    rst_n_q && head_ok_r |-> head_rise_r == head_rise_q);
 
   a_head_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r != '0 |-> head_ordered);
