@@ -120,6 +120,7 @@ module fw_rcs_top
   logic          [     NUM_LATE-1:0] late;
   logic          [      NUM_IRQ-1:0] irq_events;
   logic          [  NUM_DOMAINS-1:0] settled;
+  logic          [  NUM_DOMAINS-1:0] settled_next;
   logic                              cen_sched;
   logic                              cen_chirp;
   logic                              cen_round;
@@ -268,24 +269,25 @@ module fw_rcs_top
   fw_txrx #(
     .NUM_TX(NUM_TX)
   ) u_txrx (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_cen       (cen_chirp),
-    .i_ft        (ft),
-    .i_flush     (flush),
-    .i_cfg       (cfg.txrx),
-    .i_desc      (desc),
-    .i_desc_valid(desc_valid & desc_ready),
-    .o_desc_ready(txrx_ready),
-    .i_settled   (settled),
-    .o_tx_en     (o_tx_en),
-    .o_tx_phase  (o_tx_phase),
-    .o_rx_en     (o_rx_en),
-    .o_adc_win   (o_adc_win),
-    .o_adc_sample(o_adc_sample),
-    .o_late_tx   (late[LATE_TX]),
-    .o_late_rx   (late[LATE_RX]),
-    .o_late_adc  (late[LATE_ADC])
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_cen         (cen_chirp),
+    .i_ft          (ft),
+    .i_flush       (flush),
+    .i_cfg         (cfg.txrx),
+    .i_desc        (desc),
+    .i_desc_valid  (desc_valid & desc_ready),
+    .o_desc_ready  (txrx_ready),
+    .i_settled     (settled),
+    .i_settled_next(settled_next),
+    .o_tx_en       (o_tx_en),
+    .o_tx_phase    (o_tx_phase),
+    .o_rx_en       (o_rx_en),
+    .o_adc_win     (o_adc_win),
+    .o_adc_sample  (o_adc_sample),
+    .o_late_tx     (late[LATE_TX]),
+    .o_late_rx     (late[LATE_RX]),
+    .o_late_adc    (late[LATE_ADC])
   );
 
   // ==========================================================================
@@ -372,6 +374,7 @@ module fw_rcs_top
     .o_pwr_req         (o_pwr_req),
     .i_pwr_ack         (i_pwr_ack),
     .o_settled         (settled),
+    .o_settled_next    (settled_next),
     .o_cen_sched       (cen_sched),
     .o_cen_chirp       (cen_chirp),
     .o_cen_round       (cen_round),
