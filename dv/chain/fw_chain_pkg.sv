@@ -51,6 +51,18 @@ package fw_chain_pkg;
     input int  device,
     input real instant_ps
   );
+  import "DPI-C" function real fw_chain_arrival_ps(
+    input int     hop,
+    input longint q
+  );
+  import "DPI-C" function longint fw_chain_vector_cycle(
+    input int  device,
+    input real at_ps
+  );
+  import "DPI-C" function longint fw_chain_reading_at(
+    input int  device,
+    input real at_ps
+  );
 
   // verilog_format: off
   localparam int RX_NONE   = 0;
@@ -90,6 +102,12 @@ package fw_chain_pkg;
   );
   import "DPI-C" function int fw_chain_phi_code(input int phi);
   import "DPI-C" function int fw_chain_phi_carry(input int phi);
+  import "DPI-C" function longint fw_chain_strobe_cycle(
+    input longint grid,
+    input int latency,
+    input int position,
+    input int phi
+  );
   import "DPI-C" function void fw_chain_up_begin(input longint round_rise);
   import "DPI-C" function void fw_chain_up_pulse(
     input longint rise,

@@ -116,6 +116,49 @@ int fw_chain_fs_code(int device, double instant_ps)
 }
 
 /* ========================================================================== */
+/* Arrivals                                                                    */
+/* ========================================================================== */
+
+#define PHY_RX_LAT_CYCLES 2
+
+/* Far-end pin time of a launch of value q by the device above the hop. The
+   pin transition lies at local time q/64 cycle of that device (9.2). */
+double fw_chain_arrival_ps(int hop, int64_t q)
+{
+  hop = clamp_device(hop);
+  return first_edge_ps[hop] + (double)q * CYCLE_PS / FW_CHAIN_CODE_UNITS + forward_ps[hop];
+}
+
+/* Instant that bit j of the vector of a cycle samples */
+static double sample_ps(int device, int64_t cycle, int bit)
+{
+  return first_edge_ps[device] + (double)(cycle - PHY_RX_LAT_CYCLES) * CYCLE_PS +
+         bit * CYCLE_PS / FW_CHAIN_THERM_BITS;
+}
+
+/* First vector whose bit 7 shows a level change at the pin. A sample at the
+   instant of the change already shows the new level. */
+int64_t fw_chain_vector_cycle(int device, double at_ps)
+{
+  int64_t cycle;
+  device = clamp_device(device);
+  cycle  = (int64_t)floor((at_ps - first_edge_ps[device]) / CYCLE_PS) + PHY_RX_LAT_CYCLES;
+  while (sample_ps(device, cycle, FW_CHAIN_THERM_BITS - 1) < at_ps) cycle++;
+  while (sample_ps(device, cycle - 1, FW_CHAIN_THERM_BITS - 1) >= at_ps) cycle--;
+  return cycle;
+}
+
+/* Edge reading of that vector, in 1/512 cycle of local time */
+int64_t fw_chain_reading_at(int device, double at_ps)
+{
+  int64_t cycle = fw_chain_vector_cycle(device, at_ps);
+  int     first = 0;
+  device = clamp_device(device);
+  while (first < FW_CHAIN_THERM_BITS - 1 && sample_ps(device, cycle, first) < at_ps) first++;
+  return 512 * (cycle - PHY_RX_LAT_CYCLES) + 64 * first - 32;
+}
+
+/* ========================================================================== */
 /* Symbol receiver                                                             */
 /* ========================================================================== */
 
@@ -229,6 +272,12 @@ int fw_chain_phi_code(int phi)
 int fw_chain_phi_carry(int phi)
 {
   return phi_rounded(phi) >= FW_CHAIN_CODE_UNITS;
+}
+
+/* Strobe cycle of a slave at a position for the grid instant of its FS */
+int64_t fw_chain_strobe_cycle(int64_t grid, int latency, int position, int phi)
+{
+  return grid + latency - 32 * (int64_t)position + fw_chain_phi_carry(phi);
 }
 
 /* ========================================================================== */

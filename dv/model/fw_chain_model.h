@@ -39,6 +39,11 @@ double  fw_chain_fs_target(int device, double master_start_ps);
 int64_t fw_chain_fs_edge(int device, double instant_ps);
 int     fw_chain_fs_code(int device, double instant_ps);
 
+/* Arrival of a launch at the device below a hop, without jitter */
+double  fw_chain_arrival_ps(int hop, int64_t q);
+int64_t fw_chain_vector_cycle(int device, double at_ps);
+int64_t fw_chain_reading_at(int device, double at_ps);
+
 /* Symbol receiver, side 0 upstream and side 1 echo */
 int64_t fw_chain_edge_reading(int64_t cycle, int therm, int rising);
 void    fw_chain_rx_reset(int side);
@@ -53,6 +58,7 @@ int     fw_chain_probe_rho(int slot);
 int64_t fw_chain_snap(int64_t reading, int phi);
 int     fw_chain_phi_code(int phi);
 int     fw_chain_phi_carry(int phi);
+int64_t fw_chain_strobe_cycle(int64_t grid, int latency, int position, int phi);
 
 /* Round estimates */
 void    fw_chain_up_begin(int64_t round_rise);
