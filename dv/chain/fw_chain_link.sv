@@ -53,6 +53,18 @@ module fw_chain_link
     jitter_ps = rms_ps;
   endfunction
 
+  // New delays for a running hop. Edges already on the wire keep their
+  // arrival times, so it is called while the hop is quiet.
+  function automatic void change_hop(int hop, real forward, real asymmetry);
+    forward_ps[hop]         = forward;
+    asymmetry_ps[hop]       = asymmetry;
+    hops[hop].forward_ps    = forward;
+    hops[hop].return_ps     = forward + asymmetry;
+    hops[hop].down.delay_ps = forward;
+    hops[hop].echo.delay_ps = forward + asymmetry;
+    fw_chain_set_hop(hop, forward, asymmetry);
+  endfunction
+
   // Holds the down wire of a hop high at the downstream pin from now on, or
   // lets it follow the upstream device again
   function automatic void set_stuck(int hop, bit stuck);
