@@ -80,6 +80,29 @@ module tb_chain
   int                            idle_entries     [NUM_DEV] = '{default: 0};
   bit                            reset_request = 1'b0;
   logic         [   NUM_DEV-1:0] irq_pins;
+  logic         [   NUM_DEV-1:0] trigger = '0;
+
+  // Pulses on each device's down wire and in its upstream sampler vectors,
+  // in the device's own cycles
+  typedef struct {
+    longint rise;
+    longint fall;
+    int     code;
+    bit     held;
+  } dn_pulse_t;
+
+  typedef struct {
+    longint rise_cycle;
+    longint fall_cycle;
+    longint rise_reading;
+    longint fall_reading;
+  } up_pulse_t;
+
+  dn_pulse_t                     dn_pulses        [NUM_DEV]                 [$];
+  up_pulse_t                     up_pulses        [NUM_DEV]                 [$];
+  logic         [     FCW_W-1:0] frame_words      [NUM_DEV]                 [$];
+  int                            frame_updates    [NUM_DEV]                 [$];
+  longint                        irq_rises        [NUM_DEV]                 [$];
 
   for (genvar device = 0; device < NUM_DEV; device++) begin : g_dev
     logic                                  psel;
@@ -126,7 +149,7 @@ module tb_chain
       .o_pready     (pready),
       .o_pslverr    (pslverr),
       .o_irq        (irq),
-      .i_trigger    (1'b0),
+      .i_trigger    (trigger[device]),
       .o_fcw        (fcw),
       .o_fcw_valid  (fcw_valid),
       .o_fcw_start  (fcw_start),
@@ -154,6 +177,60 @@ module tb_chain
     always @(posedge clk[device]) begin
       if (rst_n[device] && deep_idle && !idle_seen) idle_entries[device]++;
       idle_seen <= deep_idle;
+    end
+
+    // Wire pulses, frame words and interrupt edges, read once the flops settled
+    dn_pulse_t dn_open;
+    up_pulse_t up_open;
+    bit        up_open_valid = 1'b0;
+    bit        level_seen = 1'b0;
+    bit        up_seen = 1'b1;
+    bit        irq_seen = 1'b0;
+    longint    monitor_cycle;
+    int        monitor_frame;
+
+    always @(posedge clk[device]) begin
+      #1;
+      monitor_cycle = u_link.g_dev[device].edge_index;
+
+      if (dn_level[device] && !level_seen) begin
+        dn_open.rise = monitor_cycle;
+        dn_open.code = int'(dn_code[device]);
+        dn_open.held = 1'b1;
+      end else if (level_seen) begin
+        if (int'(dn_code[device]) != dn_open.code) dn_open.held = 1'b0;
+        if (!dn_level[device]) begin
+          dn_open.fall = monitor_cycle;
+          dn_pulses[device].push_back(dn_open);
+        end
+      end
+      level_seen = dn_level[device];
+
+      if (device > 0) begin
+        if (up_therm[device][THERM_W-1] && !up_seen) begin
+          up_open.rise_cycle   = monitor_cycle;
+          up_open.rise_reading = fw_chain_edge_reading(monitor_cycle, int'(up_therm[device]), 1);
+          up_open_valid        = 1'b1;
+        end else if (!up_therm[device][THERM_W-1] && up_seen && up_open_valid) begin
+          up_open.fall_cycle   = monitor_cycle;
+          up_open.fall_reading = fw_chain_edge_reading(monitor_cycle, int'(up_therm[device]), 0);
+          up_pulses[device].push_back(up_open);
+          up_open_valid        = 1'b0;
+        end
+        up_seen = up_therm[device][THERM_W-1];
+      end
+
+      if (fs_strobe[device]) begin
+        frame_words[device].push_back(fcw);
+        frame_updates[device].push_back(0);
+      end
+      monitor_frame = frame_updates[device].size() - 1;
+      if (fcw_valid && monitor_frame >= 0) begin
+        frame_updates[device][monitor_frame] = frame_updates[device][monitor_frame] + 1;
+      end
+
+      if (irq && !irq_seen) irq_rises[device].push_back(monitor_cycle);
+      irq_seen = irq;
     end
 
     // Reset is released at start and after each request of the test, and
@@ -234,7 +311,11 @@ module tb_chain
   real   residual_moment = 0.0;
   real   residual_weight = 0.0;
   int    phi_read       [NUM_DEV] = '{default: 0};
+  int    delay_read     [NUM_DEV] = '{default: 0};
   int    csync_errors   [NUM_DEV] = '{default: 0};
+  int    starts_expected[NUM_DEV] = '{default: 0};
+  bit    unsettled      [NUM_DEV] = '{default: 1'b0};
+  bit    directed;
   fw_rng rng;
 
   task automatic fail(string reason);
@@ -344,6 +425,7 @@ module tb_chain
     stuck_test     = 1'b0;
     stuck_late     = 1'b0;
     reset_mid_test = 1'b0;
+    directed       = 1'b0;
     timestamps     = $test$plusargs("TIMESTAMPS");
 
     case (test_name)
@@ -449,6 +531,17 @@ module tb_chain
       default: ;
     endcase
 
+    // The directed tests place symbols on given cycles, which needs edges
+    // without jitter. Hops stay a cycle short of the longest, so that one
+    // can be made a cycle longer.
+    if (directed) begin
+      frames = 0;
+      u_link.set_jitter(0.0);
+      for (int hop = 0; hop < devices - 1; hop++)
+      u_link.set_hop(hop, rng.uniform_range(500.0, 4000.0), u_link.asymmetry_ps[hop]);
+    end
+    foreach (starts_expected[device]) starts_expected[device] = frames;
+
     fs_latency   = HOP_CYCLES * devices + 96;
     rounds       = devices;
     frame_period = (fs_latency + 32 + 512) / TICK_CYCLES;
@@ -509,6 +602,11 @@ module tb_chain
     end
     if (stuck_test) reg_write(device, REG_IRQ_EN, 32'h1 << IRQ_CSYNC_ERROR);
 
+    commit(device);
+  endtask
+
+  task automatic commit(int device);
+    logic [APB_DATA_W-1:0] value;
     reg_write(device, REG_COMMIT, 32'h1);
     poll_clear(device, REG_STATUS, 32'h1 << 4, "COMMIT_BUSY");
     reg_read(device, REG_CFG_ERR, value);
@@ -597,6 +695,7 @@ module tb_chain
       reg_read(device, REG_CSYNC_PHI, phi);
       reg_read(device, REG_CSYNC_DELAY, delay);
       phi_read[device] = int'(phi[PHI_W-1:0]);
+      delay_read[device] = int'(delay[DELAY_W-1:0]);
       phi_expected     = fw_chain_ideal_phi(device) + expected_offset_ps(device) * 512.0 / CYCLE_PS;
       phi_error        = wrap_phi(real'(phi[PHI_W-1:0]) - phi_expected);
       phi_limit        = PHI_SIGMAS * PHI_SIGMA_HOP * $sqrt(real'(device > 0 ? device : 1));
@@ -857,7 +956,7 @@ module tb_chain
       code        = int'((instant_ps - u_link.edge_time(device, strobe_edge)) / CODE_PS);
       offset_ps   = instant_ps - fw_chain_fs_target(device, master_ps);
       magnitude   = (offset_ps < 0.0) ? -offset_ps : offset_ps;
-      if (magnitude > worst_ps) worst_ps = magnitude;
+      if (!unsettled[device] && magnitude > worst_ps) worst_ps = magnitude;
       if (frame == 0) begin
         residual_moment += real'(device) * (offset_ps - expected_offset_ps(device));
         residual_weight += real'(device * device);
@@ -868,7 +967,7 @@ module tb_chain
           frame, device, offset_ps, expected_offset_ps(device), strobe_edge, code,
           fw_chain_fs_edge(device, master_ps), fw_chain_fs_code(device, master_ps));
 
-      if (magnitude > TARGET_PS) begin
+      if (!unsettled[device] && magnitude > TARGET_PS) begin
         note_error($sformatf(
                    "frame %0d device %0d: start %.1f ps from the master", frame, device, offset_ps
                    ));
@@ -1005,6 +1104,247 @@ module tb_chain
   endfunction
 
   // ==========================================================================
+  // Directed tests
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam int     FS_WIDTH     = 6;
+  localparam int     ROUND_WIDTH  = 4;
+  localparam int     PROBE_WIDTH  = 2;
+  localparam int     PROBES       = 64;
+  localparam int     SLOT_CYCLES  = 32;
+  localparam longint ROUND_END    = 2112;
+  localparam int     LAUNCH_RHO   = 8;
+  localparam int     STATUS_BUSY  = 32'h107;
+  // verilog_format: on
+
+  function automatic longint cycle_now(int device);
+    return longint'($floor(($realtime - u_link.edge_time(device, 0)) / CYCLE_PS));
+  endfunction
+
+  // Middle of a cycle of a device
+  task automatic wait_cycle(int device, longint cycle);
+    wait_until_ps(u_link.edge_time(device, cycle) + CYCLE_PS / 2.0);
+  endtask
+
+  // A write whose command cycle, the cycle after its PREADY cycle, is a
+  // given edge of the device. It is posted in the second half of the cycle
+  // before the setup cycle, so the device's queue must be empty.
+  task automatic write_at(int device, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data,
+                          longint command_edge);
+    if (u_link.edge_time(device, command_edge - 5) + CYCLE_PS / 2.0 < $realtime) begin
+      fail($sformatf("device %0d: write of 0x%03h planned for cycle %0d is too late", device, addr,
+                     command_edge));
+    end
+    wait_until_ps(u_link.edge_time(device, command_edge - 5) + 0.75 * CYCLE_PS);
+    if (apb_queue[device].size() != 0) note_error($sformatf("device %0d: APB busy", device));
+    reg_write(device, addr, data);
+    if (apb_edge[device] != command_edge) begin
+      note_error($sformatf(
+                 "device %0d: write of 0x%03h had its command cycle at edge %0d, not %0d",
+                 device,
+                 addr,
+                 apb_edge[device],
+                 command_edge
+                 ));
+    end
+  endtask
+
+  // The pin rises a quarter cycle after the edge that starts the cycle, so
+  // the request cycle is three cycles later
+  task automatic pulse_trigger(int device, longint cycle);
+    wait_until_ps(u_link.edge_time(device, cycle) + CYCLE_PS / 4.0);
+    trigger[device] = 1'b1;
+    wait_until_ps(u_link.edge_time(device, cycle + 8) + CYCLE_PS / 4.0);
+    trigger[device] = 1'b0;
+  endtask
+
+  task automatic read_estimates();
+    logic [APB_DATA_W-1:0] value;
+    for (int device = 0; device < devices; device++) begin
+      reg_read(device, REG_CSYNC_PHI, value);
+      phi_read[device] = int'(value[PHI_W-1:0]);
+      reg_read(device, REG_CSYNC_DELAY, value);
+      delay_read[device] = int'(value[DELAY_W-1:0]);
+    end
+  endtask
+
+  // Interrupts and the cascade and overrun counts, so that each case is
+  // judged on its own
+  task automatic clear_events();
+    for (int device = 0; device < devices; device++) begin
+      reg_write(device, REG_IRQ_STATUS, '1);
+      reg_write(device, REG_CSYNC_ERR_CNT, '0);
+      reg_write(device, REG_OVERRUN_COUNT, '0);
+      csync_errors[device] = 0;
+    end
+  endtask
+
+  function automatic logic [APB_DATA_W-1:0] csync_word(int device, bit last, int round_count);
+    logic [APB_DATA_W-1:0] value;
+    value             = '0;
+    value[1:0]        = (device == 0) ? ROLE_MASTER : ROLE_SLAVE;
+    value[6:4]        = POSITION_W'(device);
+    value[CSYNC_LAST] = last;
+    value[15:12]      = 4'(round_count);
+    return value;
+  endfunction
+
+  // Launch value in 1/64 cycle of the device's local time (9.2)
+  function automatic longint launch_value(dn_pulse_t pulse);
+    return 64 * (pulse.rise + PHY_TX_LAT) + longint'(pulse.code);
+  endfunction
+
+  function automatic int launch_cycle(longint q);
+    return int'(q / 64 - PHY_TX_LAT);
+  endfunction
+
+  // First pulse of a given width at or after an index, -1 if none
+  function automatic int find_launch(int device, int first, int width);
+    for (int index = first; index < dn_pulses[device].size(); index++) begin
+      if (dn_pulses[device][index].fall - dn_pulses[device][index].rise == width) return index;
+    end
+    return -1;
+  endfunction
+
+  function automatic int find_arrival(int device, int first, int symbol);
+    for (int index = first; index < up_pulses[device].size(); index++) begin
+      if (fw_chain_symbol(up_pulses[device][index].fall_reading -
+                          up_pulses[device][index].rise_reading) == symbol)
+        return index;
+    end
+    return -1;
+  endfunction
+
+  task automatic check_launch(int device, int index, int width, longint expected_q, string what);
+    dn_pulse_t pulse;
+    if (index < 0 || index >= dn_pulses[device].size()) begin
+      note_error($sformatf("device %0d: no %s on the down wire", device, what));
+      return;
+    end
+    pulse = dn_pulses[device][index];
+    if (pulse.fall - pulse.rise != width || !pulse.held) begin
+      note_error($sformatf(
+                 "device %0d: %s from cycle %0d is %0d cycles wide, code held %0b, expected %0d",
+                 device,
+                 what,
+                 pulse.rise,
+                 pulse.fall - pulse.rise,
+                 pulse.held,
+                 width
+                 ));
+    end
+    if (launch_value(pulse) != expected_q) begin
+      note_error($sformatf(
+                 "device %0d: %s rises in cycle %0d code %0d, expected cycle %0d code %0d",
+                 device,
+                 what,
+                 pulse.rise,
+                 pulse.code,
+                 launch_cycle(expected_q),
+                 expected_q % 64
+                 ));
+    end
+  endtask
+
+  // ROUND and probes of a round of the master that starts in cycle s, with D
+  task automatic check_round_launches(int first, longint start, int delay, string what);
+    longint grid;
+    check_launch(0, first,
+                 ROUND_WIDTH,
+                 fw_chain_launch_q(start + FS_GUARD + HOP_CYCLES, 0, delay, 0, LAUNCH_RHO),
+                 {what, " ROUND"});
+    if (dn_pulses[0].size() < first + 1 + PROBES) begin
+      note_error($sformatf(
+                 "device 0: %s launched %0d of its %0d probes",
+                 what,
+                 dn_pulses[0].size() - first - 1,
+                 PROBES
+                 ));
+    end
+    for (int slot = 0; slot < PROBES && first + 1 + slot < dn_pulses[0].size(); slot++) begin
+      grid = start + FS_GUARD + SLOT_CYCLES * (slot + 2);
+      check_launch(0, first + 1 + slot,
+                   PROBE_WIDTH,
+                   fw_chain_launch_q(grid, 0, delay, slot % 8, fw_chain_probe_rho(slot)),
+                   $sformatf("%s probe %0d", what, slot));
+    end
+  endtask
+
+  // The FS of a master request through the chain with the estimates last
+  // read: the launch value of every device, and at every slave the reading
+  // of the rising edge, the vector of the falling edge and the grid instant
+  longint planned_q      [NUM_DEV];
+  longint planned_reading[NUM_DEV];
+  longint planned_fall   [NUM_DEV];
+  longint planned_grid   [NUM_DEV];
+
+  task automatic plan_fs(longint request);
+    real rise_ps;
+    planned_q[0] = fw_chain_launch_q(request + FS_GUARD + HOP_CYCLES, 0, delay_read[0], 0,
+                                     LAUNCH_RHO);
+    for (int device = 1; device < devices; device++) begin
+      rise_ps                 = fw_chain_arrival_ps(device - 1, planned_q[device-1]);
+      planned_reading[device] = fw_chain_reading_at(device, rise_ps);
+      planned_fall[device]    = fw_chain_vector_cycle(device, rise_ps + FS_WIDTH * CYCLE_PS);
+      planned_grid[device]    = fw_chain_snap(planned_reading[device], phi_read[device]);
+      planned_q[device]       = fw_chain_launch_q(planned_grid[device] + HOP_CYCLES,
+                                                  phi_read[device], delay_read[device], 0,
+                                                  LAUNCH_RHO);
+    end
+  endtask
+
+  task automatic check_planned_arrival(int device, int index, string what);
+    if (index < 0) begin
+      note_error($sformatf("device %0d: %s never arrived", device, what));
+    end else if (up_pulses[device][index].fall_cycle != planned_fall[device] ||
+                 up_pulses[device][index].rise_reading != planned_reading[device]) begin
+      fail($sformatf(
+           "device %0d: %s fell in the vector of cycle %0d reading %0d, planned %0d reading %0d",
+           device,
+           what,
+           up_pulses[device][index].fall_cycle,
+           up_pulses[device][index].rise_reading,
+           planned_fall[device],
+           planned_reading[device]
+           ));
+    end
+  endtask
+
+  task automatic check_strobe(int device, int index, longint cycle, int code, string what);
+    if (u_link.fs_edges[device].size() <= index) begin
+      note_error($sformatf("device %0d: no frame start for %s", device, what));
+    end else if (u_link.fs_edges[device][index] != cycle || code_of(device, index) != code) begin
+      note_error($sformatf(
+                 "device %0d: %s strobe in cycle %0d code %0d, expected cycle %0d code %0d",
+                 device,
+                 what,
+                 u_link.fs_edges[device][index],
+                 code_of(device, index),
+                 cycle,
+                 code
+                 ));
+    end
+  endtask
+
+  task automatic expect_register(int device, logic [APB_ADDR_W-1:0] addr,
+                                 logic [APB_DATA_W-1:0] mask, logic [APB_DATA_W-1:0] expected,
+                                 string what);
+    logic [APB_DATA_W-1:0] value;
+    reg_read(device, addr, value);
+    if ((value & mask) != (expected & mask)) begin
+      note_error($sformatf(
+                 "device %0d: %s reads 0x%0h under mask 0x%0h, expected 0x%0h",
+                 device,
+                 what,
+                 value & mask,
+                 mask,
+                 expected & mask
+                 ));
+    end
+  endtask
+
+  // ==========================================================================
   // Final checks
   // ==========================================================================
 
@@ -1047,12 +1387,12 @@ module tb_chain
                    idle_entries[device]
                    ));
       end
-      if (u_link.fs_instants[device].size() != frames) begin
+      if (u_link.fs_instants[device].size() != starts_expected[device]) begin
         note_error($sformatf(
                    "device %0d: %0d frame starts for %0d frames",
                    device,
                    u_link.fs_instants[device].size(),
-                   frames
+                   starts_expected[device]
                    ));
       end
       if (u_link.fs_long[device] != 0) begin
@@ -1092,18 +1432,22 @@ module tb_chain
     for (int device = 0; device < devices; device++) wait (rst_n[device]);
 
     configure_chain();
-    if (reset_mid_test) reset_in_rounds();
-    run_rounds();
-    if (stuck_test) run_stuck_rounds();
-    run_frames();
-    if (timestamps) compare_timestamps();
-    else $display("frame-start timestamps not compared (enable with +TIMESTAMPS)");
+    case (test_name)
+      default: begin
+        if (reset_mid_test) reset_in_rounds();
+        run_rounds();
+        if (stuck_test) run_stuck_rounds();
+        run_frames();
+        if (timestamps) compare_timestamps();
+        else $display("frame-start timestamps not compared (enable with +TIMESTAMPS)");
+      end
+    endcase
     check_counters();
 
     // Residual per hop beyond the asymmetry, fitted through the master. One
     // run is far too noisy to judge it, but the sweep averages it over seeds.
     $display("METRIC chain_worst_ps=%.1f hop_residual_ps=%.3f devices=%0d build=%s", worst_ps,
-             residual_moment / residual_weight, devices, BUILD);
+             (residual_weight > 0.0) ? residual_moment / residual_weight : 0.0, devices, BUILD);
     if (errors != 0) fail($sformatf("%0d errors, worst %.1f ps", errors, worst_ps));
     $display("RESULT PASS %s seed=%0d", test_name, seed);
     $finish;
