@@ -465,6 +465,10 @@ module tb_chain
         devices        = 4;
         reset_mid_test = 1'b1;
       end
+      "chain_swap_fs": begin
+        devices  = 2;
+        directed = 1'b1;
+      end
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
     if (devices > NUM_DEV) begin
@@ -1345,6 +1349,117 @@ module tb_chain
   endtask
 
   // ==========================================================================
+  // Swap around a slave's FS
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam int                    SWAP_LATENCY_OLD = 200;
+  localparam int                    SWAP_LATENCY_NEW = 260;
+  localparam logic [APB_DATA_W-1:0] SWAP_WORD_OLD    = 32'h1000_0000;
+  localparam logic [APB_DATA_W-1:0] SWAP_WORD_NEW    = 32'h2000_0000;
+  localparam int                    SWAP_STEPS_OLD   = 16;
+  localparam int                    SWAP_STEPS_NEW   = 24;
+  // verilog_format: on
+
+  task automatic write_swap_copy(bit new_copy);
+    reg_write(1, REG_FS_LATENCY, 32'(new_copy ? SWAP_LATENCY_NEW : SWAP_LATENCY_OLD));
+    reg_write(1, REG_PROFILE_BASE + APB_ADDR_W'(PRF_START), new_copy ? SWAP_WORD_NEW :
+              SWAP_WORD_OLD);
+    reg_write(1, REG_PROFILE_BASE + APB_ADDR_W'(PRF_TIMING),
+              {16'(new_copy ? SWAP_STEPS_NEW : SWAP_STEPS_OLD), 16'd1});
+  endtask
+
+  // The slave acts on the FS in v + 3, v being the cycle of the vector that
+  // holds its falling edge. Its commit is placed so that the swap, when
+  // nothing holds it, falls in v + offset.
+  task automatic swap_case(int offset);
+    longint                request;
+    longint                swap_cycle;
+    longint                strobe_cycle;
+    longint                frame_end;
+    bit                    plays_new;
+    int                    latency;
+    int                    steps;
+    logic [APB_DATA_W-1:0] word;
+    int                    master_starts;
+    int                    slave_starts;
+    int                    first_arrival;
+    int                    first_irq;
+
+    poll_clear(1, REG_STATUS, 32'h1 << 6, "TABLE_BUSY");
+    write_swap_copy(1'b1);
+    read_estimates();
+    master_starts = u_link.fs_edges[0].size();
+    slave_starts  = u_link.fs_edges[1].size();
+    first_arrival = up_pulses[1].size();
+    first_irq     = irq_rises[1].size();
+
+    reg_write(0, REG_CTRL, 32'h1 << CTRL_START);
+    request = apb_edge[0];
+    plan_fs(request);
+    write_at(1, REG_COMMIT, 32'h1, planned_fall[1] + offset - NUM_PROFILES - 5);
+
+    plays_new    = (offset <= 3);
+    latency      = plays_new ? SWAP_LATENCY_NEW : SWAP_LATENCY_OLD;
+    steps        = plays_new ? SWAP_STEPS_NEW : SWAP_STEPS_OLD;
+    word         = plays_new ? SWAP_WORD_NEW : SWAP_WORD_OLD;
+    strobe_cycle = fw_chain_strobe_cycle(planned_grid[1], latency, 1, phi_read[1]);
+    frame_end    = strobe_cycle + TICK_CYCLES * (1 + steps);
+    swap_cycle   = plays_new ? planned_fall[1] + offset : frame_end + 1;
+    $display("swap in v + %0d: FS falls in the vector of cycle %0d, grid %0d, %s copy expected",
+             offset, planned_fall[1], planned_grid[1], plays_new ? "new" : "old");
+
+    wait_cycle(1, frame_end + 16);
+    poll_clear(1, REG_STATUS, 32'h1 << 4, "COMMIT_BUSY");
+    poll_clear(1, REG_STATUS, 32'h7, "frame activity");
+    poll_clear(0, REG_STATUS, 32'h7, "frame activity");
+    starts_expected[0]++;
+    starts_expected[1]++;
+
+    check_planned_arrival(1, find_arrival(1, first_arrival, SYM_FS), "FS");
+    check_strobe(0, master_starts, request + FS_GUARD + fs_latency, 0, "master frame");
+    check_strobe(1, slave_starts, strobe_cycle, fw_chain_phi_code(phi_read[1]),
+                 $sformatf("frame with the swap in v + %0d", offset));
+    if (frame_words[1].size() > slave_starts) begin
+      if (frame_words[1][slave_starts] != word ||
+          frame_updates[1][slave_starts] != steps + 2) begin
+        note_error($sformatf(
+                   "device 1: swap in v + %0d played start word 0x%08h in %0d updates, expected 0x%08h in %0d",
+                   offset,
+                   frame_words[1][slave_starts],
+                   frame_updates[1][slave_starts],
+                   word,
+                   steps + 2
+                   ));
+      end
+    end
+    if (irq_rises[1].size() <= first_irq) begin
+      note_error($sformatf("device 1: no swap for the commit of v + %0d", offset));
+    end else if (irq_rises[1][first_irq] != swap_cycle + 1) begin
+      note_error($sformatf(
+                 "device 1: swap of v + %0d raised CFG_APPLIED in cycle %0d, expected %0d",
+                 offset,
+                 irq_rises[1][first_irq] - 1,
+                 swap_cycle
+                 ));
+    end
+
+    reg_write(1, REG_IRQ_STATUS, 32'h1 << IRQ_CFG_APPLIED);
+    write_swap_copy(1'b0);
+    commit(1);
+    reg_write(1, REG_IRQ_STATUS, 32'h1 << IRQ_CFG_APPLIED);
+  endtask
+
+  task automatic run_swap_fs();
+    run_rounds();
+    write_swap_copy(1'b0);
+    reg_write(1, REG_IRQ_EN, 32'h1 << IRQ_CFG_APPLIED);
+    commit(1);
+    reg_write(1, REG_IRQ_STATUS, 32'h1 << IRQ_CFG_APPLIED);
+    for (int offset = 2; offset <= 5; offset++) swap_case(offset);
+  endtask
+
+  // ==========================================================================
   // Final checks
   // ==========================================================================
 
@@ -1433,6 +1548,7 @@ module tb_chain
 
     configure_chain();
     case (test_name)
+      "chain_swap_fs":      run_swap_fs();
       default: begin
         if (reset_mid_test) reset_in_rounds();
         run_rounds();
