@@ -465,7 +465,7 @@ module tb_chain
         devices        = 4;
         reset_mid_test = 1'b1;
       end
-      "chain_swap_fs": begin
+      "chain_swap_fs", "chain_swap_last": begin
         devices  = 2;
         directed = 1'b1;
       end
@@ -1460,6 +1460,88 @@ module tb_chain
   endtask
 
   // ==========================================================================
+  // LAST changed by a swap during a round
+  // ==========================================================================
+
+  // The swap is placed 300 to 1300 cycles into a round of the master. The
+  // round keeps the cascade settings it started with.
+  task automatic swap_last_case(bit last_before, int delay);
+    longint start;
+    longint swap_cycle;
+    int     first_launch;
+    int     first_irq;
+
+    clear_events();
+    reg_write(0, REG_CSYNC_CFG, csync_word(0, !last_before, 1));
+    first_launch = dn_pulses[0].size();
+    first_irq    = irq_rises[0].size();
+    reg_write(0, REG_CTRL, 32'h1 << CTRL_ROUND);
+    start      = apb_edge[0];
+    swap_cycle = start + delay;
+    write_at(0, REG_COMMIT, 32'h1, swap_cycle - NUM_PROFILES - 5);
+    $display("round from cycle %0d with LAST %0d, swap to LAST %0d in cycle %0d", start,
+             last_before, !last_before, swap_cycle);
+    wait_cycle(0, start + FS_GUARD + ROUND_END + 2 * HOP_CYCLES + 16);
+    wait_rounds();
+
+    if (irq_rises[0].size() <= first_irq || irq_rises[0][first_irq] != swap_cycle + 1) begin
+      note_error($sformatf("device 0: no swap in cycle %0d of the round", swap_cycle));
+    end
+    if (last_before) begin
+      if (dn_pulses[0].size() != first_launch) begin
+        note_error($sformatf(
+                   "device 0: %0d pulses launched by a round that started with LAST",
+                   dn_pulses[0].size() - first_launch
+                   ));
+      end
+    end else begin
+      if (dn_pulses[0].size() != first_launch + 1 + PROBES) begin
+        note_error($sformatf(
+                   "device 0: %0d pulses launched by the round, expected %0d",
+                   dn_pulses[0].size() - first_launch,
+                   1 + PROBES
+                   ));
+      end
+      check_round_launches(first_launch, start, delay_read[0], "round");
+    end
+  endtask
+
+  task automatic run_swap_last();
+    logic [APB_DATA_W-1:0] value;
+    int                    delay_before;
+
+    reg_write(0, REG_CSYNC_CFG, csync_word(0, 1'b1, 1));
+    reg_write(0, REG_IRQ_EN, 32'h1 << IRQ_CFG_APPLIED);
+    commit(0);
+    read_estimates();
+    delay_before = delay_read[0];
+
+    // LAST 1 to 0: nothing measured, nothing committed
+    swap_last_case(1'b1, rng.range(300, 1300));
+    expect_register(0, REG_CSYNC_STATUS, 32'h1E, 32'h00, "CSYNC_STATUS after a round with LAST");
+    expect_register(0, REG_CSYNC_DELAY, '1, 32'(delay_before), "CSYNC_DELAY after a round with LAST");
+    expect_register(0, REG_IRQ_RAW, (32'h1 << IRQ_CSYNC_DONE) | (32'h1 << IRQ_CSYNC_ERROR),
+                    32'h1 << IRQ_CSYNC_DONE, "IRQ_RAW after a round with LAST");
+    expect_error_count(0, "after a round with LAST");
+    expect_error_count(1, "after a round with LAST on the master");
+
+    // LAST 0 to 1: the round completes with its downstream side
+    swap_last_case(1'b0, rng.range(300, 1300));
+    expect_register(0, REG_CSYNC_STATUS, 32'h1C, 32'h00, "CSYNC_STATUS after a round without LAST");
+    expect_register(0, REG_IRQ_RAW, (32'h1 << IRQ_CSYNC_DONE) | (32'h1 << IRQ_CSYNC_ERROR),
+                    32'h1 << IRQ_CSYNC_DONE, "IRQ_RAW after a round without LAST");
+    expect_register(1, REG_CSYNC_STATUS, 32'h1D, 32'h01, "slave CSYNC_STATUS after the round");
+    reg_read(0, REG_CSYNC_DELAY, value);
+    if (real'(value[DELAY_W-1:0]) - fw_chain_loop_delay(0) > DELAY_TOLERANCE ||
+        fw_chain_loop_delay(0) - real'(value[DELAY_W-1:0]) > DELAY_TOLERANCE) begin
+      note_error($sformatf(
+                 "device 0: D %0d, expected %.1f", value[DELAY_W-1:0], fw_chain_loop_delay(0)));
+    end
+    expect_error_count(0, "after a round without LAST");
+    expect_error_count(1, "after a round without LAST on the master");
+  endtask
+
+  // ==========================================================================
   // Final checks
   // ==========================================================================
 
@@ -1549,6 +1631,7 @@ module tb_chain
     configure_chain();
     case (test_name)
       "chain_swap_fs":      run_swap_fs();
+      "chain_swap_last":    run_swap_last();
       default: begin
         if (reset_mid_test) reset_in_rounds();
         run_rounds();
