@@ -469,6 +469,10 @@ module tb_chain
         devices  = 2;
         directed = 1'b1;
       end
+      "chain_round_end_fs": begin
+        devices  = (NUM_DEV >= 4) ? 4 : NUM_DEV;
+        directed = 1'b1;
+      end
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
     if (devices > NUM_DEV) begin
@@ -1542,6 +1546,164 @@ module tb_chain
   endtask
 
   // ==========================================================================
+  // Frame start in the cycle of a round end
+  // ==========================================================================
+
+  // The hop below the master changes by a whole cycle, so its round commits
+  // a D about 1024 away while the PHI of the device below stays right. The
+  // frame-start request comes offset cycles after the round end.
+  task automatic master_round_end_case(int offset, real change_ps);
+    longint start;
+    longint request;
+    int     delay_before;
+    int     first_launch;
+    int     frame;
+
+    read_estimates();
+    delay_before = delay_read[0];
+    u_link.change_hop(0, u_link.forward_ps[0] + change_ps, u_link.asymmetry_ps[0]);
+    first_launch = dn_pulses[0].size();
+    frame        = u_link.fs_edges[0].size();
+
+    reg_write(0, REG_CTRL, 32'h1 << CTRL_ROUND);
+    start   = apb_edge[0];
+    request = start + FS_GUARD + ROUND_END + offset;
+    write_at(0, REG_CTRL, 32'h1 << CTRL_START, request);
+    wait_strobes(frame + 1);
+    for (int device = 0; device < devices; device++) begin
+      poll_clear(device, REG_STATUS, STATUS_BUSY, "frame and round activity");
+      starts_expected[device]++;
+    end
+    check_estimates();
+    $display("request in g_R + %0d: D %0d before the round, %0d after it", ROUND_END + offset,
+             delay_before, delay_read[0]);
+    if (delay_read[0] - delay_before < 512 && delay_before - delay_read[0] < 512) begin
+      fail("the hop change moved D by less than half a cycle");
+    end
+
+    check_launch(0, first_launch,
+                 ROUND_WIDTH,
+                 fw_chain_launch_q(start + FS_GUARD + HOP_CYCLES, 0, delay_before, 0, LAUNCH_RHO),
+                 "ROUND");
+    check_launch(0, find_launch(0, first_launch + 1, FS_WIDTH),
+                 FS_WIDTH,
+                 fw_chain_launch_q(request + FS_GUARD + HOP_CYCLES, 0, delay_read[0], 0, LAUNCH_RHO),
+                 $sformatf("FS requested in g_R + %0d", ROUND_END + offset));
+    check_frame(frame, request + FS_GUARD + fs_latency);
+  endtask
+
+  // Slave 2 acts on the FS after cycles after its round end, with a PHI and
+  // a D that the round has just changed. A round with hop 1 a quarter cycle
+  // longer (or shorter) first leaves its PHI 128 off. In the next round hop 2
+  // is a cycle longer (or shorter), so its D moves by 1024 as its PHI comes
+  // back. Device 3 measures against launches of the PHI that is 128 off, so
+  // its own start is a quarter cycle off until the next round, and it is
+  // checked against its PHI alone.
+  task automatic slave_round_end_case(int after, real sign);
+    longint start;
+    longint request;
+    longint round_end     [NUM_DEV];
+    int     phi_before    [NUM_DEV];
+    int     delay_before  [NUM_DEV];
+    int     first_arrival [NUM_DEV];
+    int     first_launch  [NUM_DEV];
+    int     index;
+    int     frame;
+    longint grid;
+    bit     late_on_one;
+
+    u_link.change_hop(1, u_link.forward_ps[1] + sign * CYCLE_PS / 4.0, u_link.asymmetry_ps[1]);
+    reg_write(0, REG_CTRL, 32'h1 << CTRL_ROUND);
+    wait_cycle(0, apb_edge[0] + FS_GUARD + ROUND_END);
+    wait_rounds();
+    read_estimates();
+    for (int device = 0; device < devices; device++) begin
+      phi_before[device]    = phi_read[device];
+      delay_before[device]  = delay_read[device];
+      first_arrival[device] = up_pulses[device].size();
+      first_launch[device]  = dn_pulses[device].size();
+    end
+    frame = u_link.fs_edges[0].size();
+
+    u_link.change_hop(2, u_link.forward_ps[2] + sign * CYCLE_PS, u_link.asymmetry_ps[2]);
+    reg_write(0, REG_CTRL, 32'h1 << CTRL_ROUND);
+    start = apb_edge[0];
+    wait_cycle(0, start + 8 * HOP_CYCLES);
+    for (int device = 1; device < devices; device++) begin
+      index = find_arrival(device, first_arrival[device], SYM_ROUND);
+      if (index != first_arrival[device]) fail($sformatf("device %0d: no ROUND", device));
+      round_end[device] = fw_chain_snap(up_pulses[device][index].rise_reading, phi_read[device]) +
+          ROUND_END;
+    end
+
+    plan_fs(start + ROUND_END);
+    request = start + ROUND_END + (round_end[2] + after - 3 - planned_fall[2]);
+    plan_fs(request);
+    if (planned_fall[2] + 3 != round_end[2] + after) fail("FS of device 2 not placed as planned");
+    late_on_one = (planned_fall[1] + 3 >= round_end[1]);
+    if (late_on_one) csync_errors[1]++;
+    $display("FS request in cycle %0d: device 1 acts on it in cycle %0d, round end %0d", request,
+             planned_fall[1] + 3, round_end[1]);
+    $display("FS request in cycle %0d: device 2 acts on it in cycle %0d, round end %0d", request,
+             planned_fall[2] + 3, round_end[2]);
+    write_at(0, REG_CTRL, 32'h1 << CTRL_START, request);
+    wait_strobes(frame + 1);
+    for (int device = 0; device < devices; device++) begin
+      poll_clear(device, REG_STATUS, STATUS_BUSY, "frame and round activity");
+      starts_expected[device]++;
+    end
+    read_estimates();
+    for (int device = 1; device < devices; device++) begin
+      $display("device %0d: PHI %0d to %0d, D %0d to %0d", device, phi_before[device],
+               phi_read[device], delay_before[device], delay_read[device]);
+    end
+    if (sign * wrap_phi(real'(phi_read[2] - phi_before[2])) > -64.0 ||
+        sign * real'(delay_read[2] - delay_before[2]) < 512.0) begin
+      fail("the hop changes did not move PHI and D of device 2 as planned");
+    end
+
+    for (int device = 1; device < 3; device++) begin
+      index = find_arrival(device, first_arrival[device], SYM_FS);
+      check_planned_arrival(device, index, "FS");
+    end
+    check_launch(0, find_launch(0, first_launch[0], FS_WIDTH),
+                 FS_WIDTH,
+                 fw_chain_launch_q(request + FS_GUARD + HOP_CYCLES, 0, delay_read[0], 0, LAUNCH_RHO),
+                 "FS");
+    for (int device = 1; device < devices - 1; device++) begin
+      index = find_arrival(device, first_arrival[device], SYM_FS);
+      if (index >= 0) begin
+        grid = fw_chain_snap(up_pulses[device][index].rise_reading, phi_read[device]);
+        check_launch(device, find_launch(device, first_launch[device], FS_WIDTH),
+                     FS_WIDTH,
+                     fw_chain_launch_q(grid + HOP_CYCLES, phi_read[device], delay_read[device], 0,
+                                       LAUNCH_RHO),
+                     "forwarded FS");
+      end
+    end
+
+    expect_round_errors(1, {1'b0, late_on_one}, "after the round cut by the FS");
+    expect_round_errors(2, 2'b00, "after the round");
+    for (int device = 0; device < devices; device++) expect_error_count(device, "after the round");
+    unsettled[3] = 1'b1;
+    check_frame(frame, request + FS_GUARD + fs_latency);
+    unsettled[3] = 1'b0;
+  endtask
+
+  task automatic run_round_end_fs();
+    run_rounds();
+    reg_write(0, REG_CSYNC_CFG, csync_word(0, 1'b0, 1));
+    commit(0);
+    master_round_end_case(0, CYCLE_PS);
+    master_round_end_case(1, -CYCLE_PS);
+    master_round_end_case(2 + rng.range(0, 30), CYCLE_PS);
+    if (devices >= 4) begin
+      slave_round_end_case(0, 1.0);
+      slave_round_end_case(2, -1.0);
+    end
+  endtask
+
+  // ==========================================================================
   // Final checks
   // ==========================================================================
 
@@ -1632,6 +1794,7 @@ module tb_chain
     case (test_name)
       "chain_swap_fs":      run_swap_fs();
       "chain_swap_last":    run_swap_last();
+      "chain_round_end_fs": run_round_end_fs();
       default: begin
         if (reset_mid_test) reset_in_rounds();
         run_rounds();
