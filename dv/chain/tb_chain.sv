@@ -465,7 +465,7 @@ module tb_chain
         devices        = 4;
         reset_mid_test = 1'b1;
       end
-      "chain_swap_fs", "chain_swap_last": begin
+      "chain_swap_fs", "chain_swap_last", "chain_abort_round": begin
         devices  = 2;
         directed = 1'b1;
       end
@@ -1704,6 +1704,148 @@ module tb_chain
   endtask
 
   // ==========================================================================
+  // ROUND and ABORT after a frame-start request
+  // ==========================================================================
+
+  // The trigger's request in cycle r schedules the FS, and ROUND | ABORT
+  // comes in r + offset. The slave is given ABORT once it has taken the FS,
+  // as in a chain ABORT reaches every device, so that the held round finds
+  // it idle. Without ABORT the round is held until the end of the frame.
+  task automatic abort_round_case(int offset, bit abort);
+    longint trigger_cycle;
+    longint request;
+    longint start;
+    longint fs_q;
+    longint round_q;
+    longint slave_fall;
+    longint fs_left;
+    real    rise_ps;
+    int     first_launch;
+    int     first_arrival;
+    int     symbols_ok;
+    int     master_starts;
+    int     slave_starts;
+    int     symbol;
+    string  what;
+
+    read_estimates();
+    clear_events();
+    what          = $sformatf("%s in r + %0d", abort ? "ROUND | ABORT" : "ROUND", offset);
+    first_launch  = dn_pulses[0].size();
+    first_arrival = up_pulses[1].size();
+    master_starts = u_link.fs_edges[0].size();
+    slave_starts  = u_link.fs_edges[1].size();
+
+    trigger_cycle = cycle_now(0) + 16;
+    request       = trigger_cycle + 3;
+    fork
+      begin
+        automatic longint pin_cycle = trigger_cycle;
+        pulse_trigger(0, pin_cycle);
+      end
+    join_none
+    write_at(0, REG_CTRL, (32'h1 << CTRL_ROUND) | (32'(abort) << CTRL_ABORT), request + offset);
+    fs_q    = fw_chain_launch_q(request + FS_GUARD + HOP_CYCLES, 0, delay_read[0], 0, LAUNCH_RHO);
+    rise_ps = fw_chain_arrival_ps(0, fs_q);
+    slave_fall = fw_chain_vector_cycle(1, rise_ps + FS_WIDTH * CYCLE_PS);
+    if (abort) write_at(1, REG_CTRL, 32'h1 << CTRL_ABORT, slave_fall + 4);
+    $display("request in cycle %0d, %s, slave ABORT %s", request, what,
+             abort ? $sformatf("in cycle %0d", slave_fall + 4) : "not given");
+    wait_cycle(0, request + 2 * ROUND_END + 2 * HOP_CYCLES);
+    wait_rounds();
+    for (int device = 0; device < devices; device++) begin
+      poll_clear(device, REG_STATUS, 32'h7, "frame activity");
+    end
+
+    // Master's down wire
+    for (int index = first_launch; index < dn_pulses[0].size(); index++) begin
+      if (index < first_launch + 3 || index == dn_pulses[0].size() - 1) begin
+        $display("device 0: pulse %0d from cycle %0d, %0d cycles, code %0d", index - first_launch,
+                 dn_pulses[0][index].rise, dn_pulses[0][index].fall - dn_pulses[0][index].rise,
+                 dn_pulses[0][index].code);
+      end
+    end
+    check_launch(0, first_launch, FS_WIDTH, fs_q, {"FS before ", what});
+    if (dn_pulses[0].size() != first_launch + 2 + PROBES) begin
+      note_error($sformatf(
+                 "device 0: %0d pulses after the request, expected FS, ROUND and %0d probes",
+                 dn_pulses[0].size() - first_launch,
+                 PROBES
+                 ));
+    end else begin
+      fs_left = dn_pulses[0][first_launch].fall;
+      round_q = launch_value(dn_pulses[0][first_launch+1]);
+      start   = -1;
+      for (longint cycle = request; cycle < request + 1024; cycle++) begin
+        if (fw_chain_launch_q(cycle + FS_GUARD + HOP_CYCLES, 0, delay_read[0], 0, LAUNCH_RHO) ==
+            round_q)
+          start = cycle;
+      end
+      if (start < 0) begin
+        note_error($sformatf("device 0: ROUND launch value %0d belongs to no round start", round_q));
+      end else begin
+        $display("held round starts in cycle %0d, the FS leaves the output in cycle %0d", start,
+                 fs_left);
+        if (start < fs_left) begin
+          note_error($sformatf(
+                     "device 0: held round started in cycle %0d, before the FS left the wire in cycle %0d",
+                     start,
+                     fs_left
+                     ));
+        end
+        if (!abort && start != request + FS_GUARD + fs_latency + TICK_CYCLES * 17 + 1) begin
+          note_error($sformatf(
+                     "device 0: held round started in cycle %0d, expected the cycle after the frame end",
+                     start
+                     ));
+        end
+        check_round_launches(first_launch + 1, start, delay_read[0], "held round");
+      end
+    end
+
+    // What the slave saw
+    symbols_ok = 0;
+    for (int index = first_arrival; index < up_pulses[1].size(); index++) begin
+      symbol = fw_chain_symbol(up_pulses[1][index].fall_reading - up_pulses[1][index].rise_reading);
+      if (symbol == (index == first_arrival ? SYM_FS : index == first_arrival + 1 ? SYM_ROUND :
+                     SYM_PROBE))
+        symbols_ok++;
+    end
+    if (up_pulses[1].size() != first_arrival + 2 + PROBES || symbols_ok != 2 + PROBES) begin
+      note_error($sformatf(
+                 "device 1: %0d pulses, %0d of them the FS, ROUND and probes expected",
+                 up_pulses[1].size() - first_arrival,
+                 symbols_ok
+                 ));
+    end
+
+    if (abort) begin
+      if (u_link.fs_edges[0].size() != master_starts || u_link.fs_edges[1].size() != slave_starts)
+        note_error({"frame start after ", what});
+    end else begin
+      for (int device = 0; device < devices; device++) starts_expected[device]++;
+      check_frame(master_starts, request + FS_GUARD + fs_latency);
+    end
+    expect_register(0, REG_CSYNC_STATUS, 32'h1E, 32'h02, {"CSYNC_STATUS after ", what});
+    expect_register(1, REG_CSYNC_STATUS, 32'h1D, 32'h01, {"slave CSYNC_STATUS after ", what});
+    for (int device = 0; device < devices; device++) begin
+      expect_register(device, REG_IRQ_RAW, (32'h1 << IRQ_CSYNC_DONE) | (32'h1 << IRQ_CSYNC_ERROR),
+                      32'h1 << IRQ_CSYNC_DONE, {"IRQ_RAW after ", what});
+      expect_error_count(device, {"after ", what});
+    end
+    check_estimates();
+  endtask
+
+  task automatic run_abort_round();
+    run_rounds();
+    reg_write(0, REG_FRAME_CFG, 32'h3);
+    reg_write(0, REG_CSYNC_CFG, csync_word(0, 1'b0, 1));
+    commit(0);
+    abort_round_case(1, 1'b0);
+    for (int offset = 1; offset <= 4; offset++) abort_round_case(offset, 1'b1);
+  endtask
+
+  // ==========================================================================
   // Final checks
   // ==========================================================================
 
@@ -1795,6 +1937,7 @@ module tb_chain
       "chain_swap_fs":      run_swap_fs();
       "chain_swap_last":    run_swap_last();
       "chain_round_end_fs": run_round_end_fs();
+      "chain_abort_round":  run_abort_round();
       default: begin
         if (reset_mid_test) reset_in_rounds();
         run_rounds();
