@@ -465,7 +465,7 @@ module tb_chain
         devices        = 4;
         reset_mid_test = 1'b1;
       end
-      "chain_swap_fs", "chain_swap_last", "chain_abort_round": begin
+      "chain_swap_fs", "chain_swap_last", "chain_abort_round", "chain_abort_fs": begin
         devices  = 2;
         directed = 1'b1;
       end
@@ -1846,6 +1846,102 @@ module tb_chain
   endtask
 
   // ==========================================================================
+  // FS on a slave in the cycles after its own ABORT
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam int ABORT_LATENCY = 1200;
+  localparam int ABORT_STEPS   = 2000;
+  // verilog_format: on
+
+  // A first FS gives the slave a long frame. The master's second FS is
+  // acted on by the slave in x + after, x being the command cycle of the
+  // slave's ABORT, while the first frame is pending or running.
+  task automatic abort_fs_case(bit running, int after);
+    longint                first_request;
+    longint                second_request;
+    longint                first_strobe;
+    longint                first_end;
+    longint                second_strobe;
+    longint                abort_edge;
+    longint                acted;
+    int                    code;
+    int                    master_starts;
+    int                    slave_starts;
+    int                    first_arrival;
+    logic [APB_DATA_W-1:0] value;
+    string                 what;
+
+    read_estimates();
+    clear_events();
+    what          = $sformatf("FS in x + %0d with a %s frame", after, running ? "running" : "pending");
+    master_starts = u_link.fs_edges[0].size();
+    slave_starts  = u_link.fs_edges[1].size();
+
+    reg_write(0, REG_CTRL, 32'h1 << CTRL_START);
+    first_request = apb_edge[0];
+    plan_fs(first_request);
+    first_strobe   = fw_chain_strobe_cycle(planned_grid[1], ABORT_LATENCY, 1, phi_read[1]);
+    first_end      = first_strobe + TICK_CYCLES * (1 + ABORT_STEPS);
+    code           = fw_chain_phi_code(phi_read[1]);
+    second_request = first_request + (running ? ABORT_LATENCY + 200 : 300);
+
+    write_at(0, REG_CTRL, 32'h1 << CTRL_START, second_request);
+    first_arrival = up_pulses[1].size();
+    plan_fs(second_request);
+    acted         = planned_fall[1] + 3;
+    abort_edge    = acted - after;
+    second_strobe = fw_chain_strobe_cycle(planned_grid[1], ABORT_LATENCY, 1, phi_read[1]);
+    if (running ? (abort_edge <= first_strobe || abort_edge >= first_end) :
+        (abort_edge + 1 >= first_strobe)) begin
+      fail($sformatf("ABORT in cycle %0d misses the first frame, strobe %0d end %0d", abort_edge,
+                     first_strobe, first_end));
+    end
+    $display("%s: ABORT in cycle %0d, FS acted on in cycle %0d", what, abort_edge, acted);
+    write_at(1, REG_CTRL, 32'h1 << CTRL_ABORT, abort_edge);
+    read_at(1, REG_STATUS, acted + 8, value);
+    if (value[2:0] != 3'b011) begin
+      note_error($sformatf("device 1: STATUS 0x%02h after the %s, expected a pending frame of a run",
+                           value[7:0], what));
+    end
+
+    wait_cycle(1, second_strobe + TICK_CYCLES * (1 + ABORT_STEPS) + 16);
+    poll_clear(1, REG_STATUS, 32'h7, "frame activity");
+    poll_clear(0, REG_STATUS, 32'h7, "frame activity");
+    starts_expected[0] += 2;
+    starts_expected[1] += running ? 2 : 1;
+
+    check_planned_arrival(1, find_arrival(1, first_arrival, SYM_FS), "second FS");
+    check_strobe(0, master_starts, first_request + FS_GUARD + fs_latency, 0, "first master frame");
+    check_strobe(0, master_starts + 1, second_request + FS_GUARD + fs_latency, 0,
+                 "second master frame");
+    if (running) begin
+      check_strobe(1, slave_starts, first_strobe, code, "running frame");
+      slave_starts++;
+    end
+    check_strobe(1, slave_starts, second_strobe, code, what);
+    if (u_link.fs_edges[1].size() != slave_starts + 1) begin
+      note_error($sformatf("device 1: %0d frame starts after the %s",
+                           u_link.fs_edges[1].size() - slave_starts, what));
+    end
+    expect_register(1, REG_OVERRUN_COUNT, '1, 32'h0, {"OVERRUN_COUNT after the ", what});
+    expect_register(1, REG_IRQ_RAW, (32'h1 << IRQ_TRIG_OVERRUN) | (32'h1 << IRQ_CSYNC_ERROR), 32'h0,
+                    {"IRQ_RAW after the ", what});
+    expect_register(1, REG_FRAME_STATUS, '1, 32'h1, {"FRAME_STATUS after the ", what});
+    expect_error_count(1, {"after the ", what});
+  endtask
+
+  task automatic run_abort_fs();
+    run_rounds();
+    reg_write(1, REG_FS_LATENCY, 32'(ABORT_LATENCY));
+    reg_write(1, REG_PROFILE_BASE + APB_ADDR_W'(PRF_TIMING), {16'(ABORT_STEPS), 16'd1});
+    commit(1);
+    abort_fs_case(1'b0, 1);
+    abort_fs_case(1'b1, 1);
+    abort_fs_case(1'b0, 2);
+  endtask
+
+  // ==========================================================================
   // Final checks
   // ==========================================================================
 
@@ -1938,6 +2034,7 @@ module tb_chain
       "chain_swap_last":    run_swap_last();
       "chain_round_end_fs": run_round_end_fs();
       "chain_abort_round":  run_abort_round();
+      "chain_abort_fs":     run_abort_fs();
       default: begin
         if (reset_mid_test) reset_in_rounds();
         run_rounds();
