@@ -1198,7 +1198,7 @@ module tb_chain
     return value;
   endfunction
 
-  // Launch value in 1/64 cycle of the device's local time (9.2)
+  // Launch value in 1/64 cycle of the device's local time
   function automatic longint launch_value(dn_pulse_t pulse);
     return 64 * (pulse.rise + PHY_TX_LAT) + longint'(pulse.code);
   endfunction

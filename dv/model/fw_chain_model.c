@@ -122,7 +122,7 @@ int fw_chain_fs_code(int device, double instant_ps)
 #define PHY_RX_LAT_CYCLES 2
 
 /* Far-end pin time of a launch of value q by the device above the hop. The
-   pin transition lies at local time q/64 cycle of that device (9.2). */
+   pin transition lies at local time q/64 cycle of that device. */
 double fw_chain_arrival_ps(int hop, int64_t q)
 {
   hop = clamp_device(hop);
