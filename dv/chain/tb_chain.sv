@@ -80,6 +80,29 @@ module tb_chain
   int                            idle_entries     [NUM_DEV] = '{default: 0};
   bit                            reset_request = 1'b0;
   logic         [   NUM_DEV-1:0] irq_pins;
+  logic         [   NUM_DEV-1:0] trigger = '0;
+
+  // Pulses on each device's down wire and in its upstream sampler vectors,
+  // in the device's own cycles
+  typedef struct {
+    longint rise;
+    longint fall;
+    int     code;
+    bit     held;
+  } dn_pulse_t;
+
+  typedef struct {
+    longint rise_cycle;
+    longint fall_cycle;
+    longint rise_reading;
+    longint fall_reading;
+  } up_pulse_t;
+
+  dn_pulse_t                     dn_pulses        [NUM_DEV]                 [$];
+  up_pulse_t                     up_pulses        [NUM_DEV]                 [$];
+  logic         [     FCW_W-1:0] frame_words      [NUM_DEV]                 [$];
+  int                            frame_updates    [NUM_DEV]                 [$];
+  longint                        irq_rises        [NUM_DEV]                 [$];
 
   for (genvar device = 0; device < NUM_DEV; device++) begin : g_dev
     logic                                  psel;
@@ -126,7 +149,7 @@ module tb_chain
       .o_pready     (pready),
       .o_pslverr    (pslverr),
       .o_irq        (irq),
-      .i_trigger    (1'b0),
+      .i_trigger    (trigger[device]),
       .o_fcw        (fcw),
       .o_fcw_valid  (fcw_valid),
       .o_fcw_start  (fcw_start),
@@ -154,6 +177,60 @@ module tb_chain
     always @(posedge clk[device]) begin
       if (rst_n[device] && deep_idle && !idle_seen) idle_entries[device]++;
       idle_seen <= deep_idle;
+    end
+
+    // Wire pulses, frame words and interrupt edges, read once the flops settled
+    dn_pulse_t dn_open;
+    up_pulse_t up_open;
+    bit        up_open_valid = 1'b0;
+    bit        level_seen = 1'b0;
+    bit        up_seen = 1'b1;
+    bit        irq_seen = 1'b0;
+    longint    monitor_cycle;
+    int        monitor_frame;
+
+    always @(posedge clk[device]) begin
+      #1;
+      monitor_cycle = u_link.g_dev[device].edge_index;
+
+      if (dn_level[device] && !level_seen) begin
+        dn_open.rise = monitor_cycle;
+        dn_open.code = int'(dn_code[device]);
+        dn_open.held = 1'b1;
+      end else if (level_seen) begin
+        if (int'(dn_code[device]) != dn_open.code) dn_open.held = 1'b0;
+        if (!dn_level[device]) begin
+          dn_open.fall = monitor_cycle;
+          dn_pulses[device].push_back(dn_open);
+        end
+      end
+      level_seen = dn_level[device];
+
+      if (device > 0) begin
+        if (up_therm[device][THERM_W-1] && !up_seen) begin
+          up_open.rise_cycle   = monitor_cycle;
+          up_open.rise_reading = fw_chain_edge_reading(monitor_cycle, int'(up_therm[device]), 1);
+          up_open_valid        = 1'b1;
+        end else if (!up_therm[device][THERM_W-1] && up_seen && up_open_valid) begin
+          up_open.fall_cycle   = monitor_cycle;
+          up_open.fall_reading = fw_chain_edge_reading(monitor_cycle, int'(up_therm[device]), 0);
+          up_pulses[device].push_back(up_open);
+          up_open_valid        = 1'b0;
+        end
+        up_seen = up_therm[device][THERM_W-1];
+      end
+
+      if (fs_strobe[device]) begin
+        frame_words[device].push_back(fcw);
+        frame_updates[device].push_back(0);
+      end
+      monitor_frame = frame_updates[device].size() - 1;
+      if (fcw_valid && monitor_frame >= 0) begin
+        frame_updates[device][monitor_frame] = frame_updates[device][monitor_frame] + 1;
+      end
+
+      if (irq && !irq_seen) irq_rises[device].push_back(monitor_cycle);
+      irq_seen = irq;
     end
 
     // Reset is released at start and after each request of the test, and
@@ -234,7 +311,11 @@ module tb_chain
   real   residual_moment = 0.0;
   real   residual_weight = 0.0;
   int    phi_read       [NUM_DEV] = '{default: 0};
+  int    delay_read     [NUM_DEV] = '{default: 0};
   int    csync_errors   [NUM_DEV] = '{default: 0};
+  int    starts_expected[NUM_DEV] = '{default: 0};
+  bit    unsettled      [NUM_DEV] = '{default: 1'b0};
+  bit    directed;
   fw_rng rng;
 
   task automatic fail(string reason);
@@ -344,6 +425,7 @@ module tb_chain
     stuck_test     = 1'b0;
     stuck_late     = 1'b0;
     reset_mid_test = 1'b0;
+    directed       = 1'b0;
     timestamps     = $test$plusargs("TIMESTAMPS");
 
     case (test_name)
@@ -382,6 +464,14 @@ module tb_chain
       "chain_reset_mid": begin
         devices        = 4;
         reset_mid_test = 1'b1;
+      end
+      "chain_swap_fs", "chain_swap_last", "chain_abort_round", "chain_abort_fs": begin
+        devices  = 2;
+        directed = 1'b1;
+      end
+      "chain_round_end_fs": begin
+        devices  = (NUM_DEV >= 4) ? 4 : NUM_DEV;
+        directed = 1'b1;
       end
       default:            fail($sformatf("unknown test %s", test_name));
     endcase
@@ -449,6 +539,17 @@ module tb_chain
       default: ;
     endcase
 
+    // The directed tests place symbols on given cycles, which needs edges
+    // without jitter. Hops stay a cycle short of the longest, so that one
+    // can be made a cycle longer.
+    if (directed) begin
+      frames = 0;
+      u_link.set_jitter(0.0);
+      for (int hop = 0; hop < devices - 1; hop++)
+      u_link.set_hop(hop, rng.uniform_range(500.0, 4000.0), u_link.asymmetry_ps[hop]);
+    end
+    foreach (starts_expected[device]) starts_expected[device] = frames;
+
     fs_latency   = HOP_CYCLES * devices + 96;
     rounds       = devices;
     frame_period = (fs_latency + 32 + 512) / TICK_CYCLES;
@@ -509,6 +610,11 @@ module tb_chain
     end
     if (stuck_test) reg_write(device, REG_IRQ_EN, 32'h1 << IRQ_CSYNC_ERROR);
 
+    commit(device);
+  endtask
+
+  task automatic commit(int device);
+    logic [APB_DATA_W-1:0] value;
     reg_write(device, REG_COMMIT, 32'h1);
     poll_clear(device, REG_STATUS, 32'h1 << 4, "COMMIT_BUSY");
     reg_read(device, REG_CFG_ERR, value);
@@ -597,6 +703,7 @@ module tb_chain
       reg_read(device, REG_CSYNC_PHI, phi);
       reg_read(device, REG_CSYNC_DELAY, delay);
       phi_read[device] = int'(phi[PHI_W-1:0]);
+      delay_read[device] = int'(delay[DELAY_W-1:0]);
       phi_expected     = fw_chain_ideal_phi(device) + expected_offset_ps(device) * 512.0 / CYCLE_PS;
       phi_error        = wrap_phi(real'(phi[PHI_W-1:0]) - phi_expected);
       phi_limit        = PHI_SIGMAS * PHI_SIGMA_HOP * $sqrt(real'(device > 0 ? device : 1));
@@ -857,7 +964,7 @@ module tb_chain
       code        = int'((instant_ps - u_link.edge_time(device, strobe_edge)) / CODE_PS);
       offset_ps   = instant_ps - fw_chain_fs_target(device, master_ps);
       magnitude   = (offset_ps < 0.0) ? -offset_ps : offset_ps;
-      if (magnitude > worst_ps) worst_ps = magnitude;
+      if (!unsettled[device] && magnitude > worst_ps) worst_ps = magnitude;
       if (frame == 0) begin
         residual_moment += real'(device) * (offset_ps - expected_offset_ps(device));
         residual_weight += real'(device * device);
@@ -868,7 +975,7 @@ module tb_chain
           frame, device, offset_ps, expected_offset_ps(device), strobe_edge, code,
           fw_chain_fs_edge(device, master_ps), fw_chain_fs_code(device, master_ps));
 
-      if (magnitude > TARGET_PS) begin
+      if (!unsettled[device] && magnitude > TARGET_PS) begin
         note_error($sformatf(
                    "frame %0d device %0d: start %.1f ps from the master", frame, device, offset_ps
                    ));
@@ -1005,6 +1112,836 @@ module tb_chain
   endfunction
 
   // ==========================================================================
+  // Directed tests
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam int     FS_WIDTH     = 6;
+  localparam int     ROUND_WIDTH  = 4;
+  localparam int     PROBE_WIDTH  = 2;
+  localparam int     PROBES       = 64;
+  localparam int     SLOT_CYCLES  = 32;
+  localparam longint ROUND_END    = 2112;
+  localparam int     LAUNCH_RHO   = 8;
+  localparam int     STATUS_BUSY  = 32'h107;
+  // verilog_format: on
+
+  function automatic longint cycle_now(int device);
+    return longint'($floor(($realtime - u_link.edge_time(device, 0)) / CYCLE_PS));
+  endfunction
+
+  // Middle of a cycle of a device
+  task automatic wait_cycle(int device, longint cycle);
+    wait_until_ps(u_link.edge_time(device, cycle) + CYCLE_PS / 2.0);
+  endtask
+
+  // A write whose command cycle, the cycle after its PREADY cycle, is a
+  // given edge of the device. It is posted in the second half of the cycle
+  // before the setup cycle, so the device's queue must be empty.
+  task automatic write_at(int device, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data,
+                          longint command_edge);
+    if (u_link.edge_time(device, command_edge - 5) + CYCLE_PS / 2.0 < $realtime) begin
+      fail($sformatf("device %0d: write of 0x%03h planned for cycle %0d is too late", device, addr,
+                     command_edge));
+    end
+    wait_until_ps(u_link.edge_time(device, command_edge - 5) + 0.75 * CYCLE_PS);
+    if (apb_queue[device].size() != 0) note_error($sformatf("device %0d: APB busy", device));
+    reg_write(device, addr, data);
+    if (apb_edge[device] != command_edge) begin
+      note_error($sformatf(
+                 "device %0d: write of 0x%03h had its command cycle at edge %0d, not %0d",
+                 device,
+                 addr,
+                 apb_edge[device],
+                 command_edge
+                 ));
+    end
+  endtask
+
+  // The pin rises a quarter cycle after the edge that starts the cycle, so
+  // the request cycle is three cycles later
+  task automatic pulse_trigger(int device, longint cycle);
+    wait_until_ps(u_link.edge_time(device, cycle) + CYCLE_PS / 4.0);
+    trigger[device] = 1'b1;
+    wait_until_ps(u_link.edge_time(device, cycle + 8) + CYCLE_PS / 4.0);
+    trigger[device] = 1'b0;
+  endtask
+
+  task automatic read_estimates();
+    logic [APB_DATA_W-1:0] value;
+    for (int device = 0; device < devices; device++) begin
+      reg_read(device, REG_CSYNC_PHI, value);
+      phi_read[device] = int'(value[PHI_W-1:0]);
+      reg_read(device, REG_CSYNC_DELAY, value);
+      delay_read[device] = int'(value[DELAY_W-1:0]);
+    end
+  endtask
+
+  // Interrupts and the cascade and overrun counts, so that each case is
+  // judged on its own
+  task automatic clear_events();
+    for (int device = 0; device < devices; device++) begin
+      reg_write(device, REG_IRQ_STATUS, '1);
+      reg_write(device, REG_CSYNC_ERR_CNT, '0);
+      reg_write(device, REG_OVERRUN_COUNT, '0);
+      csync_errors[device] = 0;
+    end
+  endtask
+
+  function automatic logic [APB_DATA_W-1:0] csync_word(int device, bit last, int round_count);
+    logic [APB_DATA_W-1:0] value;
+    value             = '0;
+    value[1:0]        = (device == 0) ? ROLE_MASTER : ROLE_SLAVE;
+    value[6:4]        = POSITION_W'(device);
+    value[CSYNC_LAST] = last;
+    value[15:12]      = 4'(round_count);
+    return value;
+  endfunction
+
+  // Launch value in 1/64 cycle of the device's local time
+  function automatic longint launch_value(dn_pulse_t pulse);
+    return 64 * (pulse.rise + PHY_TX_LAT) + longint'(pulse.code);
+  endfunction
+
+  function automatic int launch_cycle(longint q);
+    return int'(q / 64 - PHY_TX_LAT);
+  endfunction
+
+  // First pulse of a given width at or after an index, -1 if none
+  function automatic int find_launch(int device, int first, int width);
+    for (int index = first; index < dn_pulses[device].size(); index++) begin
+      if (dn_pulses[device][index].fall - dn_pulses[device][index].rise == width) return index;
+    end
+    return -1;
+  endfunction
+
+  function automatic int find_arrival(int device, int first, int symbol);
+    for (int index = first; index < up_pulses[device].size(); index++) begin
+      if (fw_chain_symbol(up_pulses[device][index].fall_reading -
+                          up_pulses[device][index].rise_reading) == symbol)
+        return index;
+    end
+    return -1;
+  endfunction
+
+  task automatic check_launch(int device, int index, int width, longint expected_q, string what);
+    dn_pulse_t pulse;
+    if (index < 0 || index >= dn_pulses[device].size()) begin
+      note_error($sformatf("device %0d: no %s on the down wire", device, what));
+      return;
+    end
+    pulse = dn_pulses[device][index];
+    if (pulse.fall - pulse.rise != width || !pulse.held) begin
+      note_error($sformatf(
+                 "device %0d: %s from cycle %0d is %0d cycles wide, code held %0b, expected %0d",
+                 device,
+                 what,
+                 pulse.rise,
+                 pulse.fall - pulse.rise,
+                 pulse.held,
+                 width
+                 ));
+    end
+    if (launch_value(pulse) != expected_q) begin
+      note_error($sformatf(
+                 "device %0d: %s rises in cycle %0d code %0d, expected cycle %0d code %0d",
+                 device,
+                 what,
+                 pulse.rise,
+                 pulse.code,
+                 launch_cycle(expected_q),
+                 expected_q % 64
+                 ));
+    end
+  endtask
+
+  // ROUND and probes of a round of the master that starts in cycle s, with D
+  task automatic check_round_launches(int first, longint start, int delay, string what);
+    longint grid;
+    check_launch(0, first,
+                 ROUND_WIDTH,
+                 fw_chain_launch_q(start + FS_GUARD + HOP_CYCLES, 0, delay, 0, LAUNCH_RHO),
+                 {what, " ROUND"});
+    if (dn_pulses[0].size() < first + 1 + PROBES) begin
+      note_error($sformatf(
+                 "device 0: %s launched %0d of its %0d probes",
+                 what,
+                 dn_pulses[0].size() - first - 1,
+                 PROBES
+                 ));
+    end
+    for (int slot = 0; slot < PROBES && first + 1 + slot < dn_pulses[0].size(); slot++) begin
+      grid = start + FS_GUARD + SLOT_CYCLES * (slot + 2);
+      check_launch(0, first + 1 + slot,
+                   PROBE_WIDTH,
+                   fw_chain_launch_q(grid, 0, delay, slot % 8, fw_chain_probe_rho(slot)),
+                   $sformatf("%s probe %0d", what, slot));
+    end
+  endtask
+
+  // The FS of a master request through the chain with the estimates last
+  // read: the launch value of every device, and at every slave the reading
+  // of the rising edge, the vector of the falling edge and the grid instant
+  longint planned_q      [NUM_DEV];
+  longint planned_reading[NUM_DEV];
+  longint planned_fall   [NUM_DEV];
+  longint planned_grid   [NUM_DEV];
+
+  task automatic plan_fs(longint request);
+    real rise_ps;
+    planned_q[0] = fw_chain_launch_q(request + FS_GUARD + HOP_CYCLES, 0, delay_read[0], 0,
+                                     LAUNCH_RHO);
+    for (int device = 1; device < devices; device++) begin
+      rise_ps                 = fw_chain_arrival_ps(device - 1, planned_q[device-1]);
+      planned_reading[device] = fw_chain_reading_at(device, rise_ps);
+      planned_fall[device]    = fw_chain_vector_cycle(device, rise_ps + FS_WIDTH * CYCLE_PS);
+      planned_grid[device]    = fw_chain_snap(planned_reading[device], phi_read[device]);
+      planned_q[device]       = fw_chain_launch_q(planned_grid[device] + HOP_CYCLES,
+                                                  phi_read[device], delay_read[device], 0,
+                                                  LAUNCH_RHO);
+    end
+  endtask
+
+  task automatic check_planned_arrival(int device, int index, string what);
+    if (index < 0) begin
+      note_error($sformatf("device %0d: %s never arrived", device, what));
+    end else if (up_pulses[device][index].fall_cycle != planned_fall[device] ||
+                 up_pulses[device][index].rise_reading != planned_reading[device]) begin
+      fail($sformatf(
+           "device %0d: %s fell in the vector of cycle %0d reading %0d, planned %0d reading %0d",
+           device,
+           what,
+           up_pulses[device][index].fall_cycle,
+           up_pulses[device][index].rise_reading,
+           planned_fall[device],
+           planned_reading[device]
+           ));
+    end
+  endtask
+
+  task automatic check_strobe(int device, int index, longint cycle, int code, string what);
+    if (u_link.fs_edges[device].size() <= index) begin
+      note_error($sformatf("device %0d: no frame start for %s", device, what));
+    end else if (u_link.fs_edges[device][index] != cycle || code_of(device, index) != code) begin
+      note_error($sformatf(
+                 "device %0d: %s strobe in cycle %0d code %0d, expected cycle %0d code %0d",
+                 device,
+                 what,
+                 u_link.fs_edges[device][index],
+                 code_of(device, index),
+                 cycle,
+                 code
+                 ));
+    end
+  endtask
+
+  task automatic expect_register(int device, logic [APB_ADDR_W-1:0] addr,
+                                 logic [APB_DATA_W-1:0] mask, logic [APB_DATA_W-1:0] expected,
+                                 string what);
+    logic [APB_DATA_W-1:0] value;
+    reg_read(device, addr, value);
+    if ((value & mask) != (expected & mask)) begin
+      note_error($sformatf(
+                 "device %0d: %s reads 0x%0h under mask 0x%0h, expected 0x%0h",
+                 device,
+                 what,
+                 value & mask,
+                 mask,
+                 expected & mask
+                 ));
+    end
+  endtask
+
+  // ==========================================================================
+  // Swap around a slave's FS
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam int                    SWAP_LATENCY_OLD = 200;
+  localparam int                    SWAP_LATENCY_NEW = 260;
+  localparam logic [APB_DATA_W-1:0] SWAP_WORD_OLD    = 32'h1000_0000;
+  localparam logic [APB_DATA_W-1:0] SWAP_WORD_NEW    = 32'h2000_0000;
+  localparam int                    SWAP_STEPS_OLD   = 16;
+  localparam int                    SWAP_STEPS_NEW   = 24;
+  // verilog_format: on
+
+  task automatic write_swap_copy(bit new_copy);
+    reg_write(1, REG_FS_LATENCY, 32'(new_copy ? SWAP_LATENCY_NEW : SWAP_LATENCY_OLD));
+    reg_write(1, REG_PROFILE_BASE + APB_ADDR_W'(PRF_START), new_copy ? SWAP_WORD_NEW :
+              SWAP_WORD_OLD);
+    reg_write(1, REG_PROFILE_BASE + APB_ADDR_W'(PRF_TIMING),
+              {16'(new_copy ? SWAP_STEPS_NEW : SWAP_STEPS_OLD), 16'd1});
+  endtask
+
+  // The slave acts on the FS in v + 3, v being the cycle of the vector that
+  // holds its falling edge. Its commit is placed so that the swap, when
+  // nothing holds it, falls in v + offset.
+  task automatic swap_case(int offset);
+    longint                request;
+    longint                swap_cycle;
+    longint                strobe_cycle;
+    longint                frame_end;
+    bit                    plays_new;
+    int                    latency;
+    int                    steps;
+    logic [APB_DATA_W-1:0] word;
+    int                    master_starts;
+    int                    slave_starts;
+    int                    first_arrival;
+    int                    first_irq;
+
+    poll_clear(1, REG_STATUS, 32'h1 << 6, "TABLE_BUSY");
+    write_swap_copy(1'b1);
+    read_estimates();
+    master_starts = u_link.fs_edges[0].size();
+    slave_starts  = u_link.fs_edges[1].size();
+    first_arrival = up_pulses[1].size();
+    first_irq     = irq_rises[1].size();
+
+    reg_write(0, REG_CTRL, 32'h1 << CTRL_START);
+    request = apb_edge[0];
+    plan_fs(request);
+    write_at(1, REG_COMMIT, 32'h1, planned_fall[1] + offset - NUM_PROFILES - 5);
+
+    plays_new    = (offset <= 3);
+    latency      = plays_new ? SWAP_LATENCY_NEW : SWAP_LATENCY_OLD;
+    steps        = plays_new ? SWAP_STEPS_NEW : SWAP_STEPS_OLD;
+    word         = plays_new ? SWAP_WORD_NEW : SWAP_WORD_OLD;
+    strobe_cycle = fw_chain_strobe_cycle(planned_grid[1], latency, 1, phi_read[1]);
+    frame_end    = strobe_cycle + TICK_CYCLES * (1 + steps);
+    swap_cycle   = plays_new ? planned_fall[1] + offset : frame_end + 1;
+    $display("swap in v + %0d: FS falls in the vector of cycle %0d, grid %0d, %s copy expected",
+             offset, planned_fall[1], planned_grid[1], plays_new ? "new" : "old");
+
+    wait_cycle(1, frame_end + 16);
+    poll_clear(1, REG_STATUS, 32'h1 << 4, "COMMIT_BUSY");
+    poll_clear(1, REG_STATUS, 32'h7, "frame activity");
+    poll_clear(0, REG_STATUS, 32'h7, "frame activity");
+    starts_expected[0]++;
+    starts_expected[1]++;
+
+    check_planned_arrival(1, find_arrival(1, first_arrival, SYM_FS), "FS");
+    check_strobe(0, master_starts, request + FS_GUARD + fs_latency, 0, "master frame");
+    check_strobe(1, slave_starts, strobe_cycle, fw_chain_phi_code(phi_read[1]),
+                 $sformatf("frame with the swap in v + %0d", offset));
+    if (frame_words[1].size() > slave_starts) begin
+      if (frame_words[1][slave_starts] != word ||
+          frame_updates[1][slave_starts] != steps + 2) begin
+        note_error($sformatf(
+                   "device 1: swap in v + %0d played start word 0x%08h in %0d updates, expected 0x%08h in %0d",
+                   offset,
+                   frame_words[1][slave_starts],
+                   frame_updates[1][slave_starts],
+                   word,
+                   steps + 2
+                   ));
+      end
+    end
+    if (irq_rises[1].size() <= first_irq) begin
+      note_error($sformatf("device 1: no swap for the commit of v + %0d", offset));
+    end else if (irq_rises[1][first_irq] != swap_cycle + 1) begin
+      note_error($sformatf(
+                 "device 1: swap of v + %0d raised CFG_APPLIED in cycle %0d, expected %0d",
+                 offset,
+                 irq_rises[1][first_irq] - 1,
+                 swap_cycle
+                 ));
+    end
+
+    reg_write(1, REG_IRQ_STATUS, 32'h1 << IRQ_CFG_APPLIED);
+    write_swap_copy(1'b0);
+    commit(1);
+    reg_write(1, REG_IRQ_STATUS, 32'h1 << IRQ_CFG_APPLIED);
+  endtask
+
+  task automatic run_swap_fs();
+    run_rounds();
+    write_swap_copy(1'b0);
+    reg_write(1, REG_IRQ_EN, 32'h1 << IRQ_CFG_APPLIED);
+    commit(1);
+    reg_write(1, REG_IRQ_STATUS, 32'h1 << IRQ_CFG_APPLIED);
+    for (int offset = 2; offset <= 5; offset++) swap_case(offset);
+  endtask
+
+  // ==========================================================================
+  // LAST changed by a swap during a round
+  // ==========================================================================
+
+  // The swap is placed 300 to 1300 cycles into a round of the master. The
+  // round keeps the cascade settings it started with.
+  task automatic swap_last_case(bit last_before, int delay);
+    longint start;
+    longint swap_cycle;
+    int     first_launch;
+    int     first_irq;
+
+    clear_events();
+    reg_write(0, REG_CSYNC_CFG, csync_word(0, !last_before, 1));
+    first_launch = dn_pulses[0].size();
+    first_irq    = irq_rises[0].size();
+    reg_write(0, REG_CTRL, 32'h1 << CTRL_ROUND);
+    start      = apb_edge[0];
+    swap_cycle = start + delay;
+    write_at(0, REG_COMMIT, 32'h1, swap_cycle - NUM_PROFILES - 5);
+    $display("round from cycle %0d with LAST %0d, swap to LAST %0d in cycle %0d", start,
+             last_before, !last_before, swap_cycle);
+    wait_cycle(0, start + FS_GUARD + ROUND_END + 2 * HOP_CYCLES + 16);
+    wait_rounds();
+
+    if (irq_rises[0].size() <= first_irq || irq_rises[0][first_irq] != swap_cycle + 1) begin
+      note_error($sformatf("device 0: no swap in cycle %0d of the round", swap_cycle));
+    end
+    if (last_before) begin
+      if (dn_pulses[0].size() != first_launch) begin
+        note_error($sformatf(
+                   "device 0: %0d pulses launched by a round that started with LAST",
+                   dn_pulses[0].size() - first_launch
+                   ));
+      end
+    end else begin
+      if (dn_pulses[0].size() != first_launch + 1 + PROBES) begin
+        note_error($sformatf(
+                   "device 0: %0d pulses launched by the round, expected %0d",
+                   dn_pulses[0].size() - first_launch,
+                   1 + PROBES
+                   ));
+      end
+      check_round_launches(first_launch, start, delay_read[0], "round");
+    end
+  endtask
+
+  task automatic run_swap_last();
+    logic [APB_DATA_W-1:0] value;
+    int                    delay_before;
+
+    reg_write(0, REG_CSYNC_CFG, csync_word(0, 1'b1, 1));
+    reg_write(0, REG_IRQ_EN, 32'h1 << IRQ_CFG_APPLIED);
+    commit(0);
+    read_estimates();
+    delay_before = delay_read[0];
+
+    // LAST 1 to 0: nothing measured, nothing committed
+    swap_last_case(1'b1, rng.range(300, 1300));
+    expect_register(0, REG_CSYNC_STATUS, 32'h1E, 32'h00, "CSYNC_STATUS after a round with LAST");
+    expect_register(0, REG_CSYNC_DELAY, '1, 32'(delay_before), "CSYNC_DELAY after a round with LAST");
+    expect_register(0, REG_IRQ_RAW, (32'h1 << IRQ_CSYNC_DONE) | (32'h1 << IRQ_CSYNC_ERROR),
+                    32'h1 << IRQ_CSYNC_DONE, "IRQ_RAW after a round with LAST");
+    expect_error_count(0, "after a round with LAST");
+    expect_error_count(1, "after a round with LAST on the master");
+
+    // LAST 0 to 1: the round completes with its downstream side
+    swap_last_case(1'b0, rng.range(300, 1300));
+    expect_register(0, REG_CSYNC_STATUS, 32'h1C, 32'h00, "CSYNC_STATUS after a round without LAST");
+    expect_register(0, REG_IRQ_RAW, (32'h1 << IRQ_CSYNC_DONE) | (32'h1 << IRQ_CSYNC_ERROR),
+                    32'h1 << IRQ_CSYNC_DONE, "IRQ_RAW after a round without LAST");
+    expect_register(1, REG_CSYNC_STATUS, 32'h1D, 32'h01, "slave CSYNC_STATUS after the round");
+    reg_read(0, REG_CSYNC_DELAY, value);
+    if (real'(value[DELAY_W-1:0]) - fw_chain_loop_delay(0) > DELAY_TOLERANCE ||
+        fw_chain_loop_delay(0) - real'(value[DELAY_W-1:0]) > DELAY_TOLERANCE) begin
+      note_error($sformatf(
+                 "device 0: D %0d, expected %.1f", value[DELAY_W-1:0], fw_chain_loop_delay(0)));
+    end
+    expect_error_count(0, "after a round without LAST");
+    expect_error_count(1, "after a round without LAST on the master");
+  endtask
+
+  // ==========================================================================
+  // Frame start in the cycle of a round end
+  // ==========================================================================
+
+  // The hop below the master changes by a whole cycle, so its round commits
+  // a D about 1024 away while the PHI of the device below stays right. The
+  // frame-start request comes offset cycles after the round end.
+  task automatic master_round_end_case(int offset, real change_ps);
+    longint start;
+    longint request;
+    int     delay_before;
+    int     first_launch;
+    int     frame;
+
+    read_estimates();
+    delay_before = delay_read[0];
+    u_link.change_hop(0, u_link.forward_ps[0] + change_ps, u_link.asymmetry_ps[0]);
+    first_launch = dn_pulses[0].size();
+    frame        = u_link.fs_edges[0].size();
+
+    reg_write(0, REG_CTRL, 32'h1 << CTRL_ROUND);
+    start   = apb_edge[0];
+    request = start + FS_GUARD + ROUND_END + offset;
+    write_at(0, REG_CTRL, 32'h1 << CTRL_START, request);
+    wait_strobes(frame + 1);
+    for (int device = 0; device < devices; device++) begin
+      poll_clear(device, REG_STATUS, STATUS_BUSY, "frame and round activity");
+      starts_expected[device]++;
+    end
+    check_estimates();
+    $display("request in g_R + %0d: D %0d before the round, %0d after it", ROUND_END + offset,
+             delay_before, delay_read[0]);
+    if (delay_read[0] - delay_before < 512 && delay_before - delay_read[0] < 512) begin
+      fail("the hop change moved D by less than half a cycle");
+    end
+
+    check_launch(0, first_launch,
+                 ROUND_WIDTH,
+                 fw_chain_launch_q(start + FS_GUARD + HOP_CYCLES, 0, delay_before, 0, LAUNCH_RHO),
+                 "ROUND");
+    check_launch(0, find_launch(0, first_launch + 1, FS_WIDTH),
+                 FS_WIDTH,
+                 fw_chain_launch_q(request + FS_GUARD + HOP_CYCLES, 0, delay_read[0], 0, LAUNCH_RHO),
+                 $sformatf("FS requested in g_R + %0d", ROUND_END + offset));
+    check_frame(frame, request + FS_GUARD + fs_latency);
+  endtask
+
+  // Slave 2 acts on the FS after cycles after its round end, with a PHI and
+  // a D that the round has just changed. A round with hop 1 a quarter cycle
+  // longer (or shorter) first leaves its PHI 128 off. In the next round hop 2
+  // is a cycle longer (or shorter), so its D moves by 1024 as its PHI comes
+  // back. Device 3 measures against launches of the PHI that is 128 off, so
+  // its own start is a quarter cycle off until the next round, and it is
+  // checked against its PHI alone.
+  task automatic slave_round_end_case(int after, real sign);
+    longint start;
+    longint request;
+    longint round_end     [NUM_DEV];
+    int     phi_before    [NUM_DEV];
+    int     delay_before  [NUM_DEV];
+    int     first_arrival [NUM_DEV];
+    int     first_launch  [NUM_DEV];
+    int     index;
+    int     frame;
+    longint grid;
+    bit     late_on_one;
+
+    u_link.change_hop(1, u_link.forward_ps[1] + sign * CYCLE_PS / 4.0, u_link.asymmetry_ps[1]);
+    reg_write(0, REG_CTRL, 32'h1 << CTRL_ROUND);
+    wait_cycle(0, apb_edge[0] + FS_GUARD + ROUND_END);
+    wait_rounds();
+    read_estimates();
+    for (int device = 0; device < devices; device++) begin
+      phi_before[device]    = phi_read[device];
+      delay_before[device]  = delay_read[device];
+      first_arrival[device] = up_pulses[device].size();
+      first_launch[device]  = dn_pulses[device].size();
+    end
+    frame = u_link.fs_edges[0].size();
+
+    u_link.change_hop(2, u_link.forward_ps[2] + sign * CYCLE_PS, u_link.asymmetry_ps[2]);
+    reg_write(0, REG_CTRL, 32'h1 << CTRL_ROUND);
+    start = apb_edge[0];
+    wait_cycle(0, start + 8 * HOP_CYCLES);
+    for (int device = 1; device < devices; device++) begin
+      index = find_arrival(device, first_arrival[device], SYM_ROUND);
+      if (index != first_arrival[device]) fail($sformatf("device %0d: no ROUND", device));
+      round_end[device] = fw_chain_snap(up_pulses[device][index].rise_reading, phi_read[device]) +
+          ROUND_END;
+    end
+
+    plan_fs(start + ROUND_END);
+    request = start + ROUND_END + (round_end[2] + after - 3 - planned_fall[2]);
+    plan_fs(request);
+    if (planned_fall[2] + 3 != round_end[2] + after) fail("FS of device 2 not placed as planned");
+    late_on_one = (planned_fall[1] + 3 >= round_end[1]);
+    if (late_on_one) csync_errors[1]++;
+    $display("FS request in cycle %0d: device 1 acts on it in cycle %0d, round end %0d", request,
+             planned_fall[1] + 3, round_end[1]);
+    $display("FS request in cycle %0d: device 2 acts on it in cycle %0d, round end %0d", request,
+             planned_fall[2] + 3, round_end[2]);
+    write_at(0, REG_CTRL, 32'h1 << CTRL_START, request);
+    wait_strobes(frame + 1);
+    for (int device = 0; device < devices; device++) begin
+      poll_clear(device, REG_STATUS, STATUS_BUSY, "frame and round activity");
+      starts_expected[device]++;
+    end
+    read_estimates();
+    for (int device = 1; device < devices; device++) begin
+      $display("device %0d: PHI %0d to %0d, D %0d to %0d", device, phi_before[device],
+               phi_read[device], delay_before[device], delay_read[device]);
+    end
+    if (sign * wrap_phi(real'(phi_read[2] - phi_before[2])) > -64.0 ||
+        sign * real'(delay_read[2] - delay_before[2]) < 512.0) begin
+      fail("the hop changes did not move PHI and D of device 2 as planned");
+    end
+
+    for (int device = 1; device < 3; device++) begin
+      index = find_arrival(device, first_arrival[device], SYM_FS);
+      check_planned_arrival(device, index, "FS");
+    end
+    check_launch(0, find_launch(0, first_launch[0], FS_WIDTH),
+                 FS_WIDTH,
+                 fw_chain_launch_q(request + FS_GUARD + HOP_CYCLES, 0, delay_read[0], 0, LAUNCH_RHO),
+                 "FS");
+    for (int device = 1; device < devices - 1; device++) begin
+      index = find_arrival(device, first_arrival[device], SYM_FS);
+      if (index >= 0) begin
+        grid = fw_chain_snap(up_pulses[device][index].rise_reading, phi_read[device]);
+        check_launch(device, find_launch(device, first_launch[device], FS_WIDTH),
+                     FS_WIDTH,
+                     fw_chain_launch_q(grid + HOP_CYCLES, phi_read[device], delay_read[device], 0,
+                                       LAUNCH_RHO),
+                     "forwarded FS");
+      end
+    end
+
+    expect_round_errors(1, {1'b0, late_on_one}, "after the round cut by the FS");
+    expect_round_errors(2, 2'b00, "after the round");
+    for (int device = 0; device < devices; device++) expect_error_count(device, "after the round");
+    unsettled[3] = 1'b1;
+    check_frame(frame, request + FS_GUARD + fs_latency);
+    unsettled[3] = 1'b0;
+  endtask
+
+  task automatic run_round_end_fs();
+    run_rounds();
+    reg_write(0, REG_CSYNC_CFG, csync_word(0, 1'b0, 1));
+    commit(0);
+    master_round_end_case(0, CYCLE_PS);
+    master_round_end_case(1, -CYCLE_PS);
+    master_round_end_case(2 + rng.range(0, 30), CYCLE_PS);
+    if (devices >= 4) begin
+      slave_round_end_case(0, 1.0);
+      slave_round_end_case(2, -1.0);
+    end
+  endtask
+
+  // ==========================================================================
+  // ROUND and ABORT after a frame-start request
+  // ==========================================================================
+
+  // The trigger's request in cycle r schedules the FS, and ROUND | ABORT
+  // comes in r + offset. The slave is given ABORT once it has taken the FS,
+  // as in a chain ABORT reaches every device, so that the held round finds
+  // it idle. Without ABORT the round is held until the end of the frame.
+  task automatic abort_round_case(int offset, bit abort);
+    longint trigger_cycle;
+    longint request;
+    longint start;
+    longint fs_q;
+    longint round_q;
+    longint slave_fall;
+    longint fs_left;
+    real    rise_ps;
+    int     first_launch;
+    int     first_arrival;
+    int     symbols_ok;
+    int     master_starts;
+    int     slave_starts;
+    int     symbol;
+    string  what;
+
+    read_estimates();
+    clear_events();
+    what          = $sformatf("%s in r + %0d", abort ? "ROUND | ABORT" : "ROUND", offset);
+    first_launch  = dn_pulses[0].size();
+    first_arrival = up_pulses[1].size();
+    master_starts = u_link.fs_edges[0].size();
+    slave_starts  = u_link.fs_edges[1].size();
+
+    trigger_cycle = cycle_now(0) + 16;
+    request       = trigger_cycle + 3;
+    fork
+      begin
+        automatic longint pin_cycle = trigger_cycle;
+        pulse_trigger(0, pin_cycle);
+      end
+    join_none
+    write_at(0, REG_CTRL, (32'h1 << CTRL_ROUND) | (32'(abort) << CTRL_ABORT), request + offset);
+    fs_q    = fw_chain_launch_q(request + FS_GUARD + HOP_CYCLES, 0, delay_read[0], 0, LAUNCH_RHO);
+    rise_ps = fw_chain_arrival_ps(0, fs_q);
+    slave_fall = fw_chain_vector_cycle(1, rise_ps + FS_WIDTH * CYCLE_PS);
+    if (abort) write_at(1, REG_CTRL, 32'h1 << CTRL_ABORT, slave_fall + 4);
+    $display("request in cycle %0d, %s, slave ABORT %s", request, what,
+             abort ? $sformatf("in cycle %0d", slave_fall + 4) : "not given");
+    wait_cycle(0, request + 2 * ROUND_END + 2 * HOP_CYCLES);
+    wait_rounds();
+    for (int device = 0; device < devices; device++) begin
+      poll_clear(device, REG_STATUS, 32'h7, "frame activity");
+    end
+
+    // Master's down wire
+    for (int index = first_launch; index < dn_pulses[0].size(); index++) begin
+      if (index < first_launch + 3 || index == dn_pulses[0].size() - 1) begin
+        $display("device 0: pulse %0d from cycle %0d, %0d cycles, code %0d", index - first_launch,
+                 dn_pulses[0][index].rise, dn_pulses[0][index].fall - dn_pulses[0][index].rise,
+                 dn_pulses[0][index].code);
+      end
+    end
+    check_launch(0, first_launch, FS_WIDTH, fs_q, {"FS before ", what});
+    if (dn_pulses[0].size() != first_launch + 2 + PROBES) begin
+      note_error($sformatf(
+                 "device 0: %0d pulses after the request, expected FS, ROUND and %0d probes",
+                 dn_pulses[0].size() - first_launch,
+                 PROBES
+                 ));
+    end else begin
+      fs_left = dn_pulses[0][first_launch].fall;
+      round_q = launch_value(dn_pulses[0][first_launch+1]);
+      start   = -1;
+      for (longint cycle = request; cycle < request + 1024; cycle++) begin
+        if (fw_chain_launch_q(cycle + FS_GUARD + HOP_CYCLES, 0, delay_read[0], 0, LAUNCH_RHO) ==
+            round_q)
+          start = cycle;
+      end
+      if (start < 0) begin
+        note_error($sformatf("device 0: ROUND launch value %0d belongs to no round start", round_q));
+      end else begin
+        $display("held round starts in cycle %0d, the FS leaves the output in cycle %0d", start,
+                 fs_left);
+        if (start < fs_left) begin
+          note_error($sformatf(
+                     "device 0: held round started in cycle %0d, before the FS left the wire in cycle %0d",
+                     start,
+                     fs_left
+                     ));
+        end
+        if (!abort && start != request + FS_GUARD + fs_latency + TICK_CYCLES * 17 + 1) begin
+          note_error($sformatf(
+                     "device 0: held round started in cycle %0d, expected the cycle after the frame end",
+                     start
+                     ));
+        end
+        check_round_launches(first_launch + 1, start, delay_read[0], "held round");
+      end
+    end
+
+    // What the slave saw
+    symbols_ok = 0;
+    for (int index = first_arrival; index < up_pulses[1].size(); index++) begin
+      symbol = fw_chain_symbol(up_pulses[1][index].fall_reading - up_pulses[1][index].rise_reading);
+      if (symbol == (index == first_arrival ? SYM_FS : index == first_arrival + 1 ? SYM_ROUND :
+                     SYM_PROBE))
+        symbols_ok++;
+    end
+    if (up_pulses[1].size() != first_arrival + 2 + PROBES || symbols_ok != 2 + PROBES) begin
+      note_error($sformatf(
+                 "device 1: %0d pulses, %0d of them the FS, ROUND and probes expected",
+                 up_pulses[1].size() - first_arrival,
+                 symbols_ok
+                 ));
+    end
+
+    if (abort) begin
+      if (u_link.fs_edges[0].size() != master_starts || u_link.fs_edges[1].size() != slave_starts)
+        note_error({"frame start after ", what});
+    end else begin
+      for (int device = 0; device < devices; device++) starts_expected[device]++;
+      check_frame(master_starts, request + FS_GUARD + fs_latency);
+    end
+    expect_register(0, REG_CSYNC_STATUS, 32'h1E, 32'h02, {"CSYNC_STATUS after ", what});
+    expect_register(1, REG_CSYNC_STATUS, 32'h1D, 32'h01, {"slave CSYNC_STATUS after ", what});
+    for (int device = 0; device < devices; device++) begin
+      expect_register(device, REG_IRQ_RAW, (32'h1 << IRQ_CSYNC_DONE) | (32'h1 << IRQ_CSYNC_ERROR),
+                      32'h1 << IRQ_CSYNC_DONE, {"IRQ_RAW after ", what});
+      expect_error_count(device, {"after ", what});
+    end
+    check_estimates();
+  endtask
+
+  task automatic run_abort_round();
+    run_rounds();
+    reg_write(0, REG_FRAME_CFG, 32'h3);
+    reg_write(0, REG_CSYNC_CFG, csync_word(0, 1'b0, 1));
+    commit(0);
+    abort_round_case(1, 1'b0);
+    for (int offset = 1; offset <= 4; offset++) abort_round_case(offset, 1'b1);
+  endtask
+
+  // ==========================================================================
+  // FS on a slave in the cycles after its own ABORT
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam int ABORT_LATENCY = 1200;
+  localparam int ABORT_STEPS   = 2000;
+  // verilog_format: on
+
+  // A first FS gives the slave a long frame. The master's second FS is
+  // acted on by the slave in x + after, x being the command cycle of the
+  // slave's ABORT, while the first frame is pending or running.
+  task automatic abort_fs_case(bit running, int after);
+    longint                first_request;
+    longint                second_request;
+    longint                first_strobe;
+    longint                first_end;
+    longint                second_strobe;
+    longint                abort_edge;
+    longint                acted;
+    int                    code;
+    int                    master_starts;
+    int                    slave_starts;
+    int                    first_arrival;
+    logic [APB_DATA_W-1:0] value;
+    string                 what;
+
+    read_estimates();
+    clear_events();
+    what          = $sformatf("FS in x + %0d with a %s frame", after, running ? "running" : "pending");
+    master_starts = u_link.fs_edges[0].size();
+    slave_starts  = u_link.fs_edges[1].size();
+
+    reg_write(0, REG_CTRL, 32'h1 << CTRL_START);
+    first_request = apb_edge[0];
+    plan_fs(first_request);
+    first_strobe   = fw_chain_strobe_cycle(planned_grid[1], ABORT_LATENCY, 1, phi_read[1]);
+    first_end      = first_strobe + TICK_CYCLES * (1 + ABORT_STEPS);
+    code           = fw_chain_phi_code(phi_read[1]);
+    second_request = first_request + (running ? ABORT_LATENCY + 200 : 300);
+
+    write_at(0, REG_CTRL, 32'h1 << CTRL_START, second_request);
+    first_arrival = up_pulses[1].size();
+    plan_fs(second_request);
+    acted         = planned_fall[1] + 3;
+    abort_edge    = acted - after;
+    second_strobe = fw_chain_strobe_cycle(planned_grid[1], ABORT_LATENCY, 1, phi_read[1]);
+    if (running ? (abort_edge <= first_strobe || abort_edge >= first_end) :
+        (abort_edge + 1 >= first_strobe)) begin
+      fail($sformatf("ABORT in cycle %0d misses the first frame, strobe %0d end %0d", abort_edge,
+                     first_strobe, first_end));
+    end
+    $display("%s: ABORT in cycle %0d, FS acted on in cycle %0d", what, abort_edge, acted);
+    write_at(1, REG_CTRL, 32'h1 << CTRL_ABORT, abort_edge);
+    read_at(1, REG_STATUS, acted + 8, value);
+    if (value[2:0] != 3'b011) begin
+      note_error($sformatf("device 1: STATUS 0x%02h after the %s, expected a pending frame of a run",
+                           value[7:0], what));
+    end
+
+    wait_cycle(1, second_strobe + TICK_CYCLES * (1 + ABORT_STEPS) + 16);
+    poll_clear(1, REG_STATUS, 32'h7, "frame activity");
+    poll_clear(0, REG_STATUS, 32'h7, "frame activity");
+    starts_expected[0] += 2;
+    starts_expected[1] += running ? 2 : 1;
+
+    check_planned_arrival(1, find_arrival(1, first_arrival, SYM_FS), "second FS");
+    check_strobe(0, master_starts, first_request + FS_GUARD + fs_latency, 0, "first master frame");
+    check_strobe(0, master_starts + 1, second_request + FS_GUARD + fs_latency, 0,
+                 "second master frame");
+    if (running) begin
+      check_strobe(1, slave_starts, first_strobe, code, "running frame");
+      slave_starts++;
+    end
+    check_strobe(1, slave_starts, second_strobe, code, what);
+    if (u_link.fs_edges[1].size() != slave_starts + 1) begin
+      note_error($sformatf("device 1: %0d frame starts after the %s",
+                           u_link.fs_edges[1].size() - slave_starts, what));
+    end
+    expect_register(1, REG_OVERRUN_COUNT, '1, 32'h0, {"OVERRUN_COUNT after the ", what});
+    expect_register(1, REG_IRQ_RAW, (32'h1 << IRQ_TRIG_OVERRUN) | (32'h1 << IRQ_CSYNC_ERROR), 32'h0,
+                    {"IRQ_RAW after the ", what});
+    expect_register(1, REG_FRAME_STATUS, '1, 32'h1, {"FRAME_STATUS after the ", what});
+    expect_error_count(1, {"after the ", what});
+  endtask
+
+  task automatic run_abort_fs();
+    run_rounds();
+    reg_write(1, REG_FS_LATENCY, 32'(ABORT_LATENCY));
+    reg_write(1, REG_PROFILE_BASE + APB_ADDR_W'(PRF_TIMING), {16'(ABORT_STEPS), 16'd1});
+    commit(1);
+    abort_fs_case(1'b0, 1);
+    abort_fs_case(1'b1, 1);
+    abort_fs_case(1'b0, 2);
+  endtask
+
+  // ==========================================================================
   // Final checks
   // ==========================================================================
 
@@ -1047,12 +1984,12 @@ module tb_chain
                    idle_entries[device]
                    ));
       end
-      if (u_link.fs_instants[device].size() != frames) begin
+      if (u_link.fs_instants[device].size() != starts_expected[device]) begin
         note_error($sformatf(
                    "device %0d: %0d frame starts for %0d frames",
                    device,
                    u_link.fs_instants[device].size(),
-                   frames
+                   starts_expected[device]
                    ));
       end
       if (u_link.fs_long[device] != 0) begin
@@ -1092,18 +2029,27 @@ module tb_chain
     for (int device = 0; device < devices; device++) wait (rst_n[device]);
 
     configure_chain();
-    if (reset_mid_test) reset_in_rounds();
-    run_rounds();
-    if (stuck_test) run_stuck_rounds();
-    run_frames();
-    if (timestamps) compare_timestamps();
-    else $display("frame-start timestamps not compared (enable with +TIMESTAMPS)");
+    case (test_name)
+      "chain_swap_fs":      run_swap_fs();
+      "chain_swap_last":    run_swap_last();
+      "chain_round_end_fs": run_round_end_fs();
+      "chain_abort_round":  run_abort_round();
+      "chain_abort_fs":     run_abort_fs();
+      default: begin
+        if (reset_mid_test) reset_in_rounds();
+        run_rounds();
+        if (stuck_test) run_stuck_rounds();
+        run_frames();
+        if (timestamps) compare_timestamps();
+        else $display("frame-start timestamps not compared (enable with +TIMESTAMPS)");
+      end
+    endcase
     check_counters();
 
     // Residual per hop beyond the asymmetry, fitted through the master. One
     // run is far too noisy to judge it, but the sweep averages it over seeds.
     $display("METRIC chain_worst_ps=%.1f hop_residual_ps=%.3f devices=%0d build=%s", worst_ps,
-             residual_moment / residual_weight, devices, BUILD);
+             (residual_weight > 0.0) ? residual_moment / residual_weight : 0.0, devices, BUILD);
     if (errors != 0) fail($sformatf("%0d errors, worst %.1f ps", errors, worst_ps));
     $display("RESULT PASS %s seed=%0d", test_name, seed);
     $finish;
