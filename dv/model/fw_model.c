@@ -106,6 +106,7 @@ static struct {
   cyc_t commit_start;
   cyc_t check_max;
   cyc_t swap_earliest;
+  int   swap_exact;
   cyc_t swap_time;
   cyc_t swap_open;
   cyc_t commit_end;
@@ -523,6 +524,9 @@ static cyc_t swap_certain_time(void) {
   return t;
 }
 
+/* With the table free by the verdict, the swap cycle is known exactly: the
+   verdict cycle P + NUM_PROFILES + 6 or the first later cycle without a
+   frame. Otherwise the mirror time leaves a window of possible cycles. */
 static void update_commit(cyc_t c) {
   if (m.commit == COMMIT_FAIL && c >= m.check_max) {
     m.commit     = COMMIT_IDLE;
@@ -530,7 +534,10 @@ static void update_commit(cyc_t c) {
     m.cfg_err    = m.staged_err;
     raise_irq(3, c);
   }
-  if (m.commit == COMMIT_SWAP && !frame_busy() && swap_window_open(c)) {
+  if (m.commit != COMMIT_SWAP || frame_busy()) return;
+  if (m.swap_exact) {
+    if (c >= m.swap_earliest) do_swap(c);
+  } else if (swap_window_open(c)) {
     if (m.swap_open == NEVER) m.swap_open = c;
     touch(ITEM_IRQ + 2, c + SETTLE);
     if (c >= swap_certain_time()) do_swap(c);
@@ -538,7 +545,7 @@ static void update_commit(cyc_t c) {
 }
 
 static void accept_request(cyc_t c) {
-  if (m.commit == COMMIT_SWAP && !frame_busy() && swap_window_open(c)) {
+  if (!m.swap_exact && m.commit == COMMIT_SWAP && !frame_busy() && swap_window_open(c)) {
     model_error("frame request in cycle %lld while the swap time is unknown", c);
   }
   if (frame_busy()) {
@@ -693,6 +700,7 @@ void fw_model_reset(void) {
   m.commit_start   = NEVER;
   m.check_max      = NEVER;
   m.swap_earliest  = NEVER;
+  m.swap_exact     = 0;
   m.swap_time      = NEVER;
   m.swap_open      = NEVER;
   m.commit_end     = NEVER;
@@ -1033,7 +1041,8 @@ int fw_model_write(long long cycle, unsigned int addr, unsigned int data, unsign
         m.commit_end    = NEVER;
         m.commit_start  = c;
         m.check_max     = c + 1 + m.num_prf + 16;
-        m.swap_earliest = c + 2;
+        m.swap_earliest = c + m.num_prf + 6;
+        m.swap_exact    = m.swap_earliest > m.table_free_max;
         m.swap_time     = NEVER;
         m.swap_open     = NEVER;
         m.staged_err    = commit_check(&m.shadow);
