@@ -66,6 +66,7 @@ typedef struct {
   uint32_t rx_lead;
   uint32_t rx_lag;
   uint32_t adc_div;
+  int      runless;
 } frame_t;
 
 enum {
@@ -544,7 +545,9 @@ static void update_commit(cyc_t c) {
   }
 }
 
-static void accept_request(cyc_t c) {
+/* A request accepted in the command cycle of STOP or ABORT while no run is
+   active plays its frame outside any run */
+static void accept_request(cyc_t c, int ending) {
   if (!m.swap_exact && m.commit == COMMIT_SWAP && !frame_busy() && swap_window_open(c)) {
     model_error("frame request in cycle %lld while the swap time is unknown", c);
   }
@@ -553,7 +556,7 @@ static void accept_request(cyc_t c) {
     touch(ITEM_OVERRUN, c + 1 + SETTLE);
     return;
   }
-  if (!m.run_active) {
+  if (!m.run_active && !ending) {
     m.run_active     = 1;
     m.stop_pending   = 0;
     m.frames_done    = 0;
@@ -564,6 +567,7 @@ static void accept_request(cyc_t c) {
   uint32_t fsl = g(&m.active, FW_REG_FS_LATENCY) & 0xFFFFu;
   m.pend_slot  = m.running ? 1 - m.run_slot : m.run_slot;
   build_frame(&m.frame[m.pend_slot], c + 32 + fsl);
+  m.frame[m.pend_slot].runless = !m.run_active;
   m.pending = 1;
   m.frames_started++;
 }
@@ -785,9 +789,10 @@ int fw_model_step(long long cycle, unsigned int *fcw, unsigned int *phase, unsig
 
   /* A request met by ABORT in its command cycle starts no run and no frame */
   int aborting = m.cmd_cycle == c && (m.cmd_bits & FW_CTRL_ABORT);
+  int ending   = m.cmd_cycle == c && (m.cmd_bits & (FW_CTRL_STOP | FW_CTRL_ABORT));
   for (int i = 0; i < request; i++) {
     if (aborting && !frame_busy()) continue;
-    accept_request(c);
+    accept_request(c, ending);
   }
 
   /* A request accepted in the command cycle belongs to the run that STOP or
@@ -853,11 +858,13 @@ int fw_model_step(long long cycle, unsigned int *fcw, unsigned int *phase, unsig
     if (fe_hit) {
       m.running = 0;
       m.last_fe = c;
-      m.frames_done++;
-      touch(ITEM_FRAME_STATUS, c + SETTLE);
       raise_irq(1, c);
-      uint32_t fc = g(&m.active, FW_REG_FRAME_COUNT);
-      if (m.stop_pending || (fc != 0u && m.frames_done >= fc)) end_run(c);
+      if (!fr->runless) {
+        m.frames_done++;
+        touch(ITEM_FRAME_STATUS, c + SETTLE);
+        uint32_t fc = g(&m.active, FW_REG_FRAME_COUNT);
+        if (m.stop_pending || (fc != 0u && m.frames_done >= fc)) end_run(c);
+      }
     }
   }
 
