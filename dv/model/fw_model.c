@@ -134,6 +134,7 @@ static struct {
   int      trig_count;
   cyc_t    last_fs;
   cyc_t    last_fe;
+  cyc_t    run_end_due;
 
   /* abort handling */
   cyc_t    abort_cycle;
@@ -501,6 +502,9 @@ static void end_run(cyc_t c) {
   raise_irq(11, c);
 }
 
+/* A swap between the frames of a run that brings FRAME_COUNT down to the
+   frames already ended ends the run in the next cycle, as its last frame end
+   would have */
 static void do_swap(cyc_t c) {
   m.active     = m.staged;
   m.commit     = COMMIT_IDLE;
@@ -511,6 +515,9 @@ static void do_swap(cyc_t c) {
   m.table_free_max = c + 2 * (cyc_t)m.depth + 8;
   raise_irq(2, c);
   touch(ITEM_IRQ + 2, c + SETTLE);
+
+  uint32_t fc = g(&m.active, FW_REG_FRAME_COUNT);
+  if (m.run_active && fc != 0u && m.frames_done >= fc) m.run_end_due = c + 1;
 }
 
 static int swap_window_open(cyc_t c) {
@@ -725,6 +732,7 @@ void fw_model_reset(void) {
   m.trig_count     = 0;
   m.last_fs        = NEVER;
   m.last_fe        = NEVER;
+  m.run_end_due    = NEVER;
   m.abort_cycle    = NEVER;
   m.abort_alt      = 0;
   m.fcw            = 0;
@@ -772,6 +780,10 @@ int fw_model_step(long long cycle, unsigned int *fcw, unsigned int *phase, unsig
   }
 
   update_commit(c);
+  if (m.run_end_due == c) {
+    m.run_end_due = NEVER;
+    end_run(c);
+  }
 
   /* frame-start requests */
   int slave = (g(&m.active, FW_REG_CSYNC_CFG) & 3u) == FW_ROLE_SLAVE;
