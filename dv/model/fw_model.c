@@ -138,6 +138,7 @@ static struct {
 
   /* abort handling */
   cyc_t    abort_cycle;
+  cyc_t    flush_cycle;
   int      abort_alt;
   uint32_t alt_fcw;
   uint32_t alt_phase;
@@ -532,6 +533,12 @@ static cyc_t swap_certain_time(void) {
   return t;
 }
 
+/* The cycle after an ABORT that found a frame holds the swap, so a request
+   accepted there makes a pending swap wait for the end of its frame */
+static int swap_may_take_place(cyc_t c) {
+  return m.commit == COMMIT_SWAP && !frame_busy() && c != m.flush_cycle;
+}
+
 /* With the table free by the verdict, the swap cycle is known exactly: the
    verdict cycle P + NUM_PROFILES + 6 or the first later cycle without a
    frame. Otherwise the mirror time leaves a window of possible cycles. */
@@ -542,7 +549,7 @@ static void update_commit(cyc_t c) {
     m.cfg_err    = m.staged_err;
     raise_irq(3, c);
   }
-  if (m.commit != COMMIT_SWAP || frame_busy()) return;
+  if (!swap_may_take_place(c)) return;
   if (m.swap_exact) {
     if (c >= m.swap_earliest) do_swap(c);
   } else if (swap_window_open(c)) {
@@ -552,13 +559,18 @@ static void update_commit(cyc_t c) {
   }
 }
 
+/* A frame that ABORT stops in this cycle no longer refuses a request */
+static int refuses_request(cyc_t c) {
+  return m.pending || (m.running && !(m.abort_cycle != NEVER && c == m.abort_cycle + 1));
+}
+
 /* A request accepted in the command cycle of STOP or ABORT while no run is
    active plays its frame outside any run */
 static void accept_request(cyc_t c, int ending) {
-  if (!m.swap_exact && m.commit == COMMIT_SWAP && !frame_busy() && swap_window_open(c)) {
+  if (!m.swap_exact && swap_may_take_place(c) && swap_window_open(c)) {
     model_error("frame request in cycle %lld while the swap time is unknown", c);
   }
-  if (frame_busy()) {
+  if (refuses_request(c)) {
     if (overrun_queued < 4) overrun_due[overrun_queued++] = c + 1;
     touch(ITEM_OVERRUN, c + 1 + SETTLE);
     return;
@@ -590,6 +602,7 @@ static int period_request(cyc_t c) {
 }
 
 static void do_abort(cyc_t c) {
+  if (frame_busy()) m.flush_cycle = c + 1;
   m.pending = 0;
   if (m.running) {
     m.abort_cycle = c;
@@ -734,6 +747,7 @@ void fw_model_reset(void) {
   m.last_fe        = NEVER;
   m.run_end_due    = NEVER;
   m.abort_cycle    = NEVER;
+  m.flush_cycle    = NEVER;
   m.abort_alt      = 0;
   m.fcw            = 0;
   m.phase          = 0;
