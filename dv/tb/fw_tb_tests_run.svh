@@ -8,11 +8,16 @@
 // Constants
 // ============================================================================
 
+localparam int unsigned STATUS_RUN_ACTIVE    = 32'h01;
+localparam int unsigned STATUS_STOP_PENDING  = 32'h08;
 localparam int unsigned CSYNC_SINGLE         = 32'h1100;
 localparam int unsigned CSYNC_MASTER         = 32'h1001;
 localparam int unsigned CTRL_START_BIT       = 1 << CTRL_START;
+localparam int unsigned CTRL_STOP_BIT        = 1 << CTRL_STOP;
 localparam int unsigned RUN_IDLE             = 12;
 localparam int unsigned RUN_STEPS            = 16;
+localparam int unsigned RUN_LAG              = 7;
+localparam int unsigned CHIRP_CYCLES         = 4 * (RUN_IDLE + RUN_STEPS);
 localparam int          SWAP_DELAY           = NUM_PROFILES + 6;
 
 // ============================================================================
@@ -32,6 +37,10 @@ end
 // Shared steps
 // ============================================================================
 
+function automatic longint frame_cycles(input int unsigned chirps);
+  return longint'(chirps) * CHIRP_CYCLES + RUN_LAG;
+endfunction
+
 // One sub-frame of chirps of one length
 task automatic run_config(input int unsigned latency, input int unsigned count,
                           input int unsigned period, input int unsigned csync,
@@ -42,6 +51,23 @@ task automatic run_config(input int unsigned latency, input int unsigned count,
   write_frame_cfg(1'b1, 1'b1, 0, count, period);
   wr(REG_FS_LATENCY, latency);
   wr(REG_CSYNC_CFG, csync);
+endtask
+
+// Period whose request comes about gap cycles after the frame end
+function automatic int unsigned period_after_end(input int unsigned chirps,
+                                                 input int unsigned latency,
+                                                 input int unsigned gap);
+  return 32'((frame_cycles(chirps) + 32 + latency + gap + 3) / 4);
+endfunction
+
+// Checked against the model by rd, and here against the plan
+task automatic expect_status(input int unsigned bits, input int unsigned value,
+                             input string what);
+  int unsigned data;
+  rd(REG_STATUS, data);
+  if ((data & bits) != value) begin
+    fail($sformatf("%s: STATUS 0x%03x, expected 0x%03x under 0x%03x", what, data, value, bits));
+  end
 endtask
 
 task automatic expect_register(input int unsigned addr, input int unsigned bits,
@@ -57,6 +83,19 @@ task automatic expect_register(input int unsigned addr, input int unsigned bits,
          value,
          bits
          ));
+  end
+endtask
+
+// Between frames, once the model has ended count frames of the run
+task automatic wait_frames_ended(input longint count);
+  longint start;
+  start = cyc;
+  while (fw_model_info(INFO_FRAMES_DONE) < count || fw_model_info(INFO_FRAME_BUSY)) begin
+    idle_cycles(1);
+    if (cyc - start > 200_000) begin
+      fail($sformatf("frame %0d of the run did not end in the model", count));
+      finish_test();
+    end
   end
 endtask
 
@@ -161,6 +200,133 @@ task automatic test_swap_request_cycle();
 endtask
 
 // ============================================================================
+// start_stop_idle
+// ============================================================================
+
+// STATUS from the fourth cycle after the command to shortly before FE
+task automatic watch_stopping_frame(input longint command, input int unsigned value,
+                                    input string what);
+  longint frame_end;
+  int     reads;
+  reads     = 0;
+  frame_end = fw_model_info(INFO_FRAME_END);
+  wait_until_cycle(command + 2);
+  while (cyc + 12 < frame_end) begin
+    expect_status(STATUS_RUN_ACTIVE | STATUS_STOP_PENDING, value, what);
+    reads++;
+    idle_cycles(rnd_range(0, 40));
+  end
+  if (reads == 0) fail($sformatf("%s: no STATUS read while the frame ran", what));
+endtask
+
+task automatic start_stop_on_idle(input int unsigned period);
+  longint      command;
+  longint      frames_before;
+  int unsigned latency;
+
+  latency = rnd_range(90, 160);
+  note($sformatf("START and STOP in one write after a run of two frames, FRAME_PERIOD %0d",
+                 period));
+  run_config(latency, 2, period, CSYNC_SINGLE, 3);
+  commit_wait();
+
+  // a run of two frames
+  start_sw();
+  if (period == 0) begin
+    wait_frame_done();
+    start_sw();
+  end
+  wait_run_done();
+  expect_register(REG_FRAME_STATUS, 32'hFFFF_FFFF, 2, "after a run of two frames");
+  wr(REG_IRQ_EN, 1 << IRQ_RUN_END);
+  clear_irq(IRQ_ALL);
+
+  // START and STOP, and a frame outside any run
+  frames_before = frames_seen;
+  wr(REG_CTRL, CTRL_START_BIT | CTRL_STOP_BIT);
+  command = cyc + 2;
+  note($sformatf("command cycle %0d", command));
+  wait_pending();
+  watch_stopping_frame(command, 0, "frame outside a run");
+  wait_frame_done();
+  idle_cycles(period == 0 ? 64 : 8 * period);
+  expect_frames(frames_before, 1, "START and STOP on an idle block");
+  expect_frame_start(command + 32 + latency, "START and STOP on an idle block");
+  expect_register(REG_FRAME_STATUS, 32'hFFFF_FFFF, 2, "after the frame outside a run");
+  expect_register(REG_IRQ_RAW, (1 << IRQ_RUN_END) | (1 << IRQ_FRAME_END), 1 << IRQ_FRAME_END,
+                  "after the frame outside a run");
+  expect_status(STATUS_RUN_ACTIVE | STATUS_STOP_PENDING, 0, "after the frame outside a run");
+  check_counters();
+
+  note("a START after it begins a run of its own");
+  clear_irq(IRQ_ALL);
+  start_sw();
+  if (period == 0) begin
+    wait_frame_done();
+    start_sw();
+  end
+  wait_run_done();
+  expect_register(REG_FRAME_STATUS, 32'hFFFF_FFFF, 2, "after the next run");
+  check_counters();
+  wr(REG_IRQ_EN, 0);
+  clear_irq(IRQ_ALL);
+endtask
+
+task automatic start_stop_in_run(input int unsigned period);
+  longint      command;
+  longint      frames_before;
+  longint      request;
+  int unsigned latency;
+
+  latency = rnd_range(90, 160);
+  note($sformatf("START and STOP in one write between the frames of a run, FRAME_PERIOD %0d",
+                 period));
+  run_config(latency, period == 0 ? 3 : 0, period, CSYNC_SINGLE, 3);
+  commit_wait();
+  wr(REG_IRQ_EN, 1 << IRQ_RUN_END);
+  clear_irq(IRQ_ALL);
+
+  // first frame of the run
+  start_sw();
+  wait_pending();
+  wait_frames_ended(1);
+  expect_status(STATUS_RUN_ACTIVE, STATUS_RUN_ACTIVE, "between the frames of a run");
+
+  // START and STOP clear of the period timer's next request
+  request = fw_model_info(INFO_NEXT_PERIOD);
+  if (period != 0 && request - cyc < 40) begin
+    fail($sformatf("period request in cycle %0d leaves no room for the command", request));
+    return;
+  end
+  frames_before = frames_seen;
+  wr(REG_CTRL, CTRL_START_BIT | CTRL_STOP_BIT);
+  command = cyc + 2;
+  note($sformatf("command cycle %0d", command));
+  wait_pending();
+  watch_stopping_frame(command, STATUS_RUN_ACTIVE | STATUS_STOP_PENDING, "last frame of the run");
+  wait_frame_done();
+  idle_cycles(period == 0 ? 64 : 8 * period);
+  expect_frames(frames_before, 1, "START and STOP in a run");
+  expect_frame_start(command + 32 + latency, "START and STOP in a run");
+  expect_register(REG_FRAME_STATUS, 32'hFFFF_FFFF, 2, "after the run");
+  expect_register(REG_IRQ_RAW, 1 << IRQ_RUN_END, 1 << IRQ_RUN_END, "after the run");
+  expect_status(STATUS_RUN_ACTIVE | STATUS_STOP_PENDING, 0, "after the run");
+  check_counters();
+  wr(REG_IRQ_EN, 0);
+  clear_irq(IRQ_ALL);
+endtask
+
+task automatic test_start_stop_idle();
+  int unsigned period;
+  period = period_after_end(3, 160, 120);
+  start_stop_on_idle(0);
+  start_stop_in_run(0);
+  start_stop_on_idle(period);
+  start_stop_in_run(period);
+  start_stop_on_idle(0);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -168,6 +334,7 @@ task automatic run_test_run(input string name, output bit found);
   found = 1'b1;
   case (name)
     "swap_request_cycle": test_swap_request_cycle();
+    "start_stop_idle":    test_start_stop_idle();
     default:              found = 1'b0;
   endcase
 endtask
