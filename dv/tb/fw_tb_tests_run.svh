@@ -10,6 +10,7 @@
 
 localparam int unsigned STATUS_RUN_ACTIVE    = 32'h01;
 localparam int unsigned STATUS_STOP_PENDING  = 32'h08;
+localparam int unsigned STATUS_RUN_FRAME     = 32'h07;
 localparam int unsigned CSYNC_SINGLE         = 32'h1100;
 localparam int unsigned CSYNC_MASTER         = 32'h1001;
 localparam int unsigned CTRL_START_BIT       = 1 << CTRL_START;
@@ -67,6 +68,22 @@ task automatic expect_status(input int unsigned bits, input int unsigned value,
   rd(REG_STATUS, data);
   if ((data & bits) != value) begin
     fail($sformatf("%s: STATUS 0x%03x, expected 0x%03x under 0x%03x", what, data, value, bits));
+  end
+endtask
+
+task automatic expect_status_at(input longint first, input int unsigned bits,
+                                input int unsigned value, input string what);
+  int unsigned data;
+  read_at(REG_STATUS, first, data);
+  if ((data & bits) != value) begin
+    fail($sformatf(
+         "%s: STATUS 0x%03x in cycle %0d, expected 0x%03x under 0x%03x",
+         what,
+         data,
+         first,
+         value,
+         bits
+         ));
   end
 endtask
 
@@ -327,6 +344,142 @@ task automatic test_start_stop_idle();
 endtask
 
 // ============================================================================
+// count_lowered
+// ============================================================================
+
+// A swap sets FRAME_COUNT to lowered once ended frames of a run of count
+// have ended. With in_frame the COMMIT is made during frame ended, and the
+// swap waits for the cycle after its end.
+task automatic lower_count(input int unsigned count, input int unsigned ended,
+                           input int unsigned lowered, input int unsigned period,
+                           input bit in_frame);
+  longint      done;
+  longint      swap;
+  longint      rises;
+  longint      frames_before;
+  longint      next_request;
+  int unsigned latency;
+  bit          ends;
+
+  latency = rnd_range(90, 140);
+  ends    = lowered <= ended;
+  note($sformatf(
+       "FRAME_COUNT %0d lowered to %0d after %0d frames, FRAME_PERIOD %0d%s",
+       count,
+       lowered,
+       ended,
+       period,
+       in_frame ? ", COMMIT during the frame" : ""
+       ));
+  run_config(latency, count, period, CSYNC_SINGLE, 3);
+  commit_wait();
+  wr(REG_FRAME_COUNT, lowered);
+  wr(REG_IRQ_EN, 1 << IRQ_RUN_END);
+  clear_irq(IRQ_ALL);
+
+  // frames before the swap
+  start_sw();
+  wait_pending();
+  for (int unsigned frame = 1; frame < ended; frame++) begin
+    wait_frames_ended(frame);
+    if (period == 0) begin
+      start_sw();
+      wait_pending();
+    end
+  end
+  if (in_frame) begin
+    while (fw_model_info(INFO_FRAMES_DONE) != ended - 1 || !fw_model_info(INFO_FRAME_BUSY) ||
+           cyc < frame_ft0()) begin
+      idle_cycles(1);
+    end
+    swap = fw_model_info(INFO_FRAME_END) + 1;
+    done = cyc + 6;
+    if (done + SWAP_DELAY >= swap) begin
+      fail("the verdict comes after the frame end");
+      return;
+    end
+  end else begin
+    wait_frames_ended(ended);
+    done = cyc + 6;
+    swap = done + SWAP_DELAY;
+  end
+  next_request = fw_model_info(INFO_NEXT_PERIOD);
+  if (period != 0 && next_request >= 0 && next_request <= swap + 4) begin
+    fail($sformatf("period request in cycle %0d too close to the swap in %0d", next_request, swap));
+    return;
+  end
+
+  // swap and the cycle after it
+  frames_before = frames_seen;
+  rises         = irq_rises;
+  note($sformatf("COMMIT ends in %0d, swap in %0d", done, swap));
+  write_done_at(REG_COMMIT, 1, done);
+  expect_status_at(swap - 3, STATUS_RUN_ACTIVE, STATUS_RUN_ACTIVE, "before the swap");
+  if (ends) begin
+    expect_status_at(swap + 1, STATUS_RUN_ACTIVE, 0, "in the cycle after the swap");
+    idle_cycles(4);
+    if (irq_rises != rises + 1 || irq_rise_at < swap + 1 || irq_rise_at > swap + 2) begin
+      fail($sformatf(
+           "RUN_END: %0d o_irq rises, last in cycle %0d, expected one in %0d or %0d",
+           irq_rises - rises,
+           irq_rise_at,
+           swap + 1,
+           swap + 2
+           ));
+    end
+  end else begin
+    expect_status_at(swap + 1, STATUS_RUN_ACTIVE, STATUS_RUN_ACTIVE, "in the cycle after the swap");
+    for (int unsigned frame = ended + 1; frame <= lowered; frame++) begin
+      if (period == 0) begin
+        start_sw();
+        wait_pending();
+      end
+      wait_frames_ended(frame);
+    end
+  end
+
+  // no frame of the period timer after the run
+  wait_run_done();
+  idle_cycles(period == 0 ? 64 : 12 * period);
+  expect_frames(frames_before, ends ? 0 : lowered - ended, "frames after the swap");
+  expect_register(REG_FRAME_STATUS, 32'hFFFF_FFFF, ends ? ended : lowered, "after the run");
+  expect_register(REG_IRQ_RAW, 1 << IRQ_RUN_END, 1 << IRQ_RUN_END, "after the run");
+  expect_status(STATUS_RUN_FRAME, 0, "after the run");
+  check_counters();
+
+  note("a START after it begins a new run");
+  clear_irq(IRQ_ALL);
+  frames_before = frames_seen;
+  start_sw();
+  wait_pending();
+  for (int unsigned frame = 1; period == 0 && frame < lowered; frame++) begin
+    wait_frames_ended(frame);
+    start_sw();
+    wait_pending();
+  end
+  wait_run_done();
+  if (period != 0) idle_cycles(12 * period);
+  check_counters();
+  if (frames_seen - frames_before != lowered) begin
+    fail($sformatf("new run of %0d frames played %0d", lowered, frames_seen - frames_before));
+  end
+  wr(REG_IRQ_EN, 0);
+  clear_irq(IRQ_ALL);
+endtask
+
+task automatic test_count_lowered();
+  int unsigned period;
+  period = period_after_end(3, 140, 160);
+  lower_count(2, 1, 1, 0, 1'b0);
+  lower_count(4, 1, 2, 0, 1'b0);
+  lower_count(3, 2, 1, 0, 1'b0);
+  lower_count(5, 2, 2, period, 1'b0);
+  lower_count(5, 1, 3, period, 1'b0);
+  lower_count(4, 2, 2, period, 1'b1);
+  lower_count(4, 3, 1, period, 1'b1);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -335,6 +488,7 @@ task automatic run_test_run(input string name, output bit found);
   case (name)
     "swap_request_cycle": test_swap_request_cycle();
     "start_stop_idle":    test_start_stop_idle();
+    "count_lowered":      test_count_lowered();
     default:              found = 1'b0;
   endcase
 endtask
