@@ -15,6 +15,7 @@ localparam int unsigned CSYNC_SINGLE         = 32'h1100;
 localparam int unsigned CSYNC_MASTER         = 32'h1001;
 localparam int unsigned CTRL_START_BIT       = 1 << CTRL_START;
 localparam int unsigned CTRL_STOP_BIT        = 1 << CTRL_STOP;
+localparam int unsigned CTRL_ABORT_BIT       = 1 << CTRL_ABORT;
 localparam int unsigned RUN_IDLE             = 12;
 localparam int unsigned RUN_STEPS            = 16;
 localparam int unsigned RUN_LAG              = 7;
@@ -480,6 +481,57 @@ task automatic test_count_lowered();
 endtask
 
 // ============================================================================
+// stop_before_period
+// ============================================================================
+
+// STOP or ABORT in a run without end, with command cycle x near the period
+// timer's request r. A request in x belongs to the run that ends, so only
+// STOP with x >= r plays a frame after the command.
+task automatic command_against_period(input int unsigned command, input int offset,
+                                      input int unsigned period);
+  longint request;
+  longint frames_before;
+  longint expected;
+
+  note($sformatf(
+       "%s with command cycle %0d cycles after the period request",
+       command == CTRL_STOP_BIT ? "STOP" : "ABORT",
+       offset
+       ));
+  start_sw();
+  wait_pending();
+  wait_frames_ended(1 + rnd_range(0, 1));
+  request = fw_model_info(INFO_NEXT_PERIOD);
+  if (request < 0 || request + offset - 1 - REG_WAIT - 2 <= cyc) begin
+    fail($sformatf("period request in cycle %0d leaves no room for the command", request));
+    return;
+  end
+  frames_before = frames_seen;
+  note($sformatf("period request in %0d, command cycle %0d", request, request + offset));
+  write_done_at(REG_CTRL, command, request + offset - 1);
+  wait_run_done();
+  idle_cycles(12 * period);
+  expected = (command == CTRL_STOP_BIT && offset >= 0) ? 1 : 0;
+  expect_frames(frames_before, expected, "frames after the command");
+  expect_status(STATUS_RUN_FRAME, 0, "after the command");
+  check_counters();
+  clear_irq(IRQ_ALL);
+endtask
+
+task automatic test_stop_before_period();
+  int unsigned latency;
+  int unsigned period;
+  latency = rnd_range(90, 200);
+  period  = period_after_end(3, latency, rnd_range(40, 120));
+  run_config(latency, 0, period, CSYNC_SINGLE, 3);
+  commit_wait();
+  for (int offset = -4; offset <= 3; offset++) begin
+    command_against_period(CTRL_STOP_BIT, offset, period);
+    command_against_period(CTRL_ABORT_BIT, offset, period);
+  end
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -489,6 +541,7 @@ task automatic run_test_run(input string name, output bit found);
     "swap_request_cycle": test_swap_request_cycle();
     "start_stop_idle":    test_start_stop_idle();
     "count_lowered":      test_count_lowered();
+    "stop_before_period": test_stop_before_period();
     default:              found = 1'b0;
   endcase
 endtask
