@@ -9,10 +9,13 @@
 // ============================================================================
 
 localparam int unsigned STATUS_RUN_ACTIVE    = 32'h01;
+localparam int unsigned STATUS_FRAME_PENDING = 32'h02;
 localparam int unsigned STATUS_STOP_PENDING  = 32'h08;
+localparam int unsigned STATUS_SWAP_PENDING  = 32'h20;
 localparam int unsigned STATUS_RUN_FRAME     = 32'h07;
 localparam int unsigned CSYNC_SINGLE         = 32'h1100;
 localparam int unsigned CSYNC_MASTER         = 32'h1001;
+localparam int unsigned CSYNC_MASTER_LAST    = 32'h1101;
 localparam int unsigned CTRL_START_BIT       = 1 << CTRL_START;
 localparam int unsigned CTRL_STOP_BIT        = 1 << CTRL_STOP;
 localparam int unsigned CTRL_ABORT_BIT       = 1 << CTRL_ABORT;
@@ -115,6 +118,12 @@ task automatic wait_frames_ended(input longint count);
       finish_test();
     end
   end
+endtask
+
+// Pin high three cycles ahead of the request
+task automatic trigger_request_at(input longint request);
+  wait_until_cycle(request - 5);
+  trigger_pulse(2);
 endtask
 
 task automatic expect_frames(input longint seen_before, input longint count, input string what);
@@ -532,6 +541,132 @@ task automatic test_stop_before_period();
 endtask
 
 // ============================================================================
+// abort_then_trigger
+// ============================================================================
+
+localparam int unsigned ABORT_PENDING = 0;
+localparam int unsigned ABORT_RUNNING = 1;
+localparam int unsigned ABORT_IDLE    = 2;
+
+// ABORT with command cycle x finds a frame pending or running, or none, and
+// a trigger request follows in x + lag. With commit a swap is pending at x,
+// and the frame of a request in x + 1 still plays the old configuration.
+task automatic abort_then_trigger(input int unsigned csync, input int unsigned found,
+                                  input int unsigned command, input int lag, input bit commit);
+  longint      start;
+  longint      command_cycle;
+  longint      frames_before;
+  longint      ft0;
+  int unsigned latency;
+  int unsigned new_latency;
+  int unsigned overruns;
+  string       frame_state;
+
+  latency     = rnd_range(150, 220);
+  new_latency = latency + rnd_range(8, 40);
+  case (found)
+    ABORT_PENDING: frame_state = "a frame pending";
+    ABORT_RUNNING: frame_state = "a frame running";
+    default:       frame_state = "no frame";
+  endcase
+  note($sformatf(
+       "CSYNC_CFG 0x%04x, %sABORT with %s, trigger request %0d cycles later%s",
+       csync,
+       (command & CTRL_START_BIT) ? "START and " : "",
+       frame_state,
+       lag,
+       commit ? ", swap pending" : ""
+       ));
+  run_config(latency, 1, 0, csync, 4);
+  commit_wait();
+
+  // frame that ABORT finds, COMMIT whose swap waits
+  if (commit) begin
+    uniform_profiles(RUN_IDLE + 3, RUN_STEPS + 2, 32'hFFFF_FFFF);
+    wr(REG_FS_LATENCY, new_latency);
+  end
+  if (found != ABORT_IDLE) begin
+    start_sw();
+    start = cyc + 2;
+    wait_pending();
+    if (commit) wr(REG_COMMIT, 1);
+  end
+  case (found)
+    ABORT_PENDING: begin
+      // A master's FS for start + 64 is on the wire until about start + 70
+      command_cycle = start + rnd_range(csync == CSYNC_MASTER ? 80 : 8, 32 + latency - 2);
+      if (commit) command_cycle = start + 32 + latency - 2;
+    end
+    ABORT_RUNNING: begin
+      command_cycle = start + 32 + latency + rnd_range(0, frame_cycles(4) - 2);
+    end
+    default: command_cycle = cyc + 12;
+  endcase
+
+  // command and trigger
+  frames_before = frames_seen;
+  note($sformatf("command cycle %0d, trigger request in %0d", command_cycle, command_cycle + lag));
+  fork
+    trigger_request_at(command_cycle + lag);
+    write_done_at(REG_CTRL, command, command_cycle - 1);
+  join
+  if (commit && lag == 1) begin
+    idle_cycles(4);
+    expect_status(STATUS_FRAME_PENDING | STATUS_SWAP_PENDING,
+                  STATUS_FRAME_PENDING | STATUS_SWAP_PENDING, "swap pending behind the new frame");
+  end
+
+  // frame of the trigger, and the START dropped by a running frame
+  wait_run_done();
+  ft0      = command_cycle + lag + 32 + ((commit && lag >= 2) ? new_latency : latency);
+  overruns = (found == ABORT_RUNNING && (command & CTRL_START_BIT) != 0) ? 1 : 0;
+  expect_frames(frames_before, found == ABORT_RUNNING ? 2 : 1, "frames after the command");
+  expect_frame_start(ft0, "frame of the trigger request");
+  expect_register(REG_OVERRUN_COUNT, 32'hFFFF_FFFF, overruns, "dropped requests");
+  check_counters();
+  wr(REG_OVERRUN_COUNT, 0);
+
+  // swap after the frame
+  if (commit && lag == 1) begin
+    wait_model_settled();
+    frames_before = frames_seen;
+    start_sw();
+    start = cyc + 2;
+    wait_run_done();
+    expect_frames(frames_before, 1, "frame after the swap");
+    expect_frame_start(start + 32 + new_latency, "frame after the swap");
+  end
+  wait_model_settled();
+  clear_irq(IRQ_ALL);
+endtask
+
+// The swap that waits behind an ABORT takes place in x + 2, so the controls
+// of a pending swap skip that cycle, which is the swap cycle of a request
+// and belongs to swap_request_cycle.
+//
+// A master without LAST still sends the FS of a START given with ABORT, and
+// the FS of a request a few cycles later would follow it on the wire before
+// it ends. The specification gives no rule for that meeting, so the master
+// of the START and ABORT case has LAST set.
+task automatic test_abort_then_trigger();
+  int unsigned csync;
+  int          swap_lag;
+  for (int role = 0; role < 2; role++) begin
+    csync = role == 0 ? CSYNC_SINGLE : CSYNC_MASTER;
+    for (int lag = 1; lag <= 3; lag++) begin
+      swap_lag = lag == 1 ? 1 : lag + 1;
+      abort_then_trigger(csync, ABORT_PENDING, CTRL_ABORT_BIT, lag, 1'b0);
+      abort_then_trigger(csync, ABORT_RUNNING, CTRL_ABORT_BIT, lag, 1'b0);
+      abort_then_trigger(role == 0 ? CSYNC_SINGLE : CSYNC_MASTER_LAST, ABORT_IDLE,
+                         CTRL_START_BIT | CTRL_ABORT_BIT, lag, 1'b0);
+      abort_then_trigger(csync, ABORT_RUNNING, CTRL_START_BIT | CTRL_ABORT_BIT, lag, 1'b0);
+      abort_then_trigger(csync, ABORT_RUNNING, CTRL_ABORT_BIT, swap_lag, 1'b1);
+      abort_then_trigger(csync, ABORT_PENDING, CTRL_ABORT_BIT, swap_lag, 1'b1);
+    end
+  end
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -542,6 +677,7 @@ task automatic run_test_run(input string name, output bit found);
     "start_stop_idle":    test_start_stop_idle();
     "count_lowered":      test_count_lowered();
     "stop_before_period": test_stop_before_period();
+    "abort_then_trigger": test_abort_then_trigger();
     default:              found = 1'b0;
   endcase
 endtask
