@@ -66,6 +66,7 @@ typedef struct {
   uint32_t rx_lead;
   uint32_t rx_lag;
   uint32_t adc_div;
+  int      runless;
 } frame_t;
 
 enum {
@@ -106,6 +107,7 @@ static struct {
   cyc_t commit_start;
   cyc_t check_max;
   cyc_t swap_earliest;
+  int   swap_exact;
   cyc_t swap_time;
   cyc_t swap_open;
   cyc_t commit_end;
@@ -132,9 +134,11 @@ static struct {
   int      trig_count;
   cyc_t    last_fs;
   cyc_t    last_fe;
+  cyc_t    run_end_due;
 
   /* abort handling */
   cyc_t    abort_cycle;
+  cyc_t    flush_cycle;
   int      abort_alt;
   uint32_t alt_fcw;
   uint32_t alt_phase;
@@ -499,6 +503,9 @@ static void end_run(cyc_t c) {
   raise_irq(11, c);
 }
 
+/* A swap between the frames of a run that brings FRAME_COUNT down to the
+   frames already ended ends the run in the next cycle, as its last frame end
+   would have */
 static void do_swap(cyc_t c) {
   m.active     = m.staged;
   m.commit     = COMMIT_IDLE;
@@ -509,6 +516,9 @@ static void do_swap(cyc_t c) {
   m.table_free_max = c + 2 * (cyc_t)m.depth + 8;
   raise_irq(2, c);
   touch(ITEM_IRQ + 2, c + SETTLE);
+
+  uint32_t fc = g(&m.active, FW_REG_FRAME_COUNT);
+  if (m.run_active && fc != 0u && m.frames_done >= fc) m.run_end_due = c + 1;
 }
 
 static int swap_window_open(cyc_t c) {
@@ -523,6 +533,15 @@ static cyc_t swap_certain_time(void) {
   return t;
 }
 
+/* The cycle after an ABORT that found a frame holds the swap, so a request
+   accepted there makes a pending swap wait for the end of its frame */
+static int swap_may_take_place(cyc_t c) {
+  return m.commit == COMMIT_SWAP && !frame_busy() && c != m.flush_cycle;
+}
+
+/* With the table free by the verdict, the swap cycle is known exactly: the
+   verdict cycle P + NUM_PROFILES + 6 or the first later cycle without a
+   frame. Otherwise the mirror time leaves a window of possible cycles. */
 static void update_commit(cyc_t c) {
   if (m.commit == COMMIT_FAIL && c >= m.check_max) {
     m.commit     = COMMIT_IDLE;
@@ -530,23 +549,33 @@ static void update_commit(cyc_t c) {
     m.cfg_err    = m.staged_err;
     raise_irq(3, c);
   }
-  if (m.commit == COMMIT_SWAP && !frame_busy() && swap_window_open(c)) {
+  if (!swap_may_take_place(c)) return;
+  if (m.swap_exact) {
+    if (c >= m.swap_earliest) do_swap(c);
+  } else if (swap_window_open(c)) {
     if (m.swap_open == NEVER) m.swap_open = c;
     touch(ITEM_IRQ + 2, c + SETTLE);
     if (c >= swap_certain_time()) do_swap(c);
   }
 }
 
-static void accept_request(cyc_t c) {
-  if (m.commit == COMMIT_SWAP && !frame_busy() && swap_window_open(c)) {
+/* A frame that ABORT stops in this cycle no longer refuses a request */
+static int refuses_request(cyc_t c) {
+  return m.pending || (m.running && !(m.abort_cycle != NEVER && c == m.abort_cycle + 1));
+}
+
+/* A request accepted in the command cycle of STOP or ABORT while no run is
+   active plays its frame outside any run */
+static void accept_request(cyc_t c, int ending) {
+  if (!m.swap_exact && swap_may_take_place(c) && swap_window_open(c)) {
     model_error("frame request in cycle %lld while the swap time is unknown", c);
   }
-  if (frame_busy()) {
+  if (refuses_request(c)) {
     if (overrun_queued < 4) overrun_due[overrun_queued++] = c + 1;
     touch(ITEM_OVERRUN, c + 1 + SETTLE);
     return;
   }
-  if (!m.run_active) {
+  if (!m.run_active && !ending) {
     m.run_active     = 1;
     m.stop_pending   = 0;
     m.frames_done    = 0;
@@ -557,6 +586,7 @@ static void accept_request(cyc_t c) {
   uint32_t fsl = g(&m.active, FW_REG_FS_LATENCY) & 0xFFFFu;
   m.pend_slot  = m.running ? 1 - m.run_slot : m.run_slot;
   build_frame(&m.frame[m.pend_slot], c + 32 + fsl);
+  m.frame[m.pend_slot].runless = !m.run_active;
   m.pending = 1;
   m.frames_started++;
 }
@@ -572,6 +602,7 @@ static int period_request(cyc_t c) {
 }
 
 static void do_abort(cyc_t c) {
+  if (frame_busy()) m.flush_cycle = c + 1;
   m.pending = 0;
   if (m.running) {
     m.abort_cycle = c;
@@ -693,6 +724,7 @@ void fw_model_reset(void) {
   m.commit_start   = NEVER;
   m.check_max      = NEVER;
   m.swap_earliest  = NEVER;
+  m.swap_exact     = 0;
   m.swap_time      = NEVER;
   m.swap_open      = NEVER;
   m.commit_end     = NEVER;
@@ -713,7 +745,9 @@ void fw_model_reset(void) {
   m.trig_count     = 0;
   m.last_fs        = NEVER;
   m.last_fe        = NEVER;
+  m.run_end_due    = NEVER;
   m.abort_cycle    = NEVER;
+  m.flush_cycle    = NEVER;
   m.abort_alt      = 0;
   m.fcw            = 0;
   m.phase          = 0;
@@ -760,6 +794,10 @@ int fw_model_step(long long cycle, unsigned int *fcw, unsigned int *phase, unsig
   }
 
   update_commit(c);
+  if (m.run_end_due == c) {
+    m.run_end_due = NEVER;
+    end_run(c);
+  }
 
   /* frame-start requests */
   int slave = (g(&m.active, FW_REG_CSYNC_CFG) & 3u) == FW_ROLE_SLAVE;
@@ -777,9 +815,10 @@ int fw_model_step(long long cycle, unsigned int *fcw, unsigned int *phase, unsig
 
   /* A request met by ABORT in its command cycle starts no run and no frame */
   int aborting = m.cmd_cycle == c && (m.cmd_bits & FW_CTRL_ABORT);
+  int ending   = m.cmd_cycle == c && (m.cmd_bits & (FW_CTRL_STOP | FW_CTRL_ABORT));
   for (int i = 0; i < request; i++) {
     if (aborting && !frame_busy()) continue;
-    accept_request(c);
+    accept_request(c, ending);
   }
 
   /* A request accepted in the command cycle belongs to the run that STOP or
@@ -845,11 +884,13 @@ int fw_model_step(long long cycle, unsigned int *fcw, unsigned int *phase, unsig
     if (fe_hit) {
       m.running = 0;
       m.last_fe = c;
-      m.frames_done++;
-      touch(ITEM_FRAME_STATUS, c + SETTLE);
       raise_irq(1, c);
-      uint32_t fc = g(&m.active, FW_REG_FRAME_COUNT);
-      if (m.stop_pending || (fc != 0u && m.frames_done >= fc)) end_run(c);
+      if (!fr->runless) {
+        m.frames_done++;
+        touch(ITEM_FRAME_STATUS, c + SETTLE);
+        uint32_t fc = g(&m.active, FW_REG_FRAME_COUNT);
+        if (m.stop_pending || (fc != 0u && m.frames_done >= fc)) end_run(c);
+      }
     }
   }
 
@@ -1033,7 +1074,8 @@ int fw_model_write(long long cycle, unsigned int addr, unsigned int data, unsign
         m.commit_end    = NEVER;
         m.commit_start  = c;
         m.check_max     = c + 1 + m.num_prf + 16;
-        m.swap_earliest = c + 2;
+        m.swap_earliest = c + m.num_prf + 6;
+        m.swap_exact    = m.swap_earliest > m.table_free_max;
         m.swap_time     = NEVER;
         m.swap_open     = NEVER;
         m.staged_err    = commit_check(&m.shadow);
