@@ -21,6 +21,7 @@ module fw_csync
   output logic                              o_fs_notice,
   output logic          [         FT_W-1:0] o_fs_lead,
   output logic                              o_fs_pending,
+  output logic                              o_fs_accepted,
   output logic                              o_fs_strobe,
   output logic          [       CODE_W-1:0] o_fs_code,
   output logic                              o_dn_level,
@@ -117,6 +118,7 @@ module fw_csync
     .o_symbol(up_raw)
   );
 
+  // The frame start gates the raw symbols with the role of its own frame
   always_comb begin
     up_symbol       = up_raw;
     up_symbol.valid = up_raw.valid && is_slave;
@@ -136,27 +138,29 @@ module fw_csync
   launch_t fs_forward;
 
   fw_csync_fs u_fs (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_now       (now_r),
-    .i_cfg       (i_cfg),
-    .i_start_req (i_start_req),
-    .i_frame_busy(i_frame_busy),
-    .i_flush     (i_flush),
-    .i_symbol    (up_symbol),
-    .i_phi       (phi_used),
-    .i_qcyc      (qcyc_r),
-    .i_qcode     (qcode_r),
-    .o_accept    (accept),
-    .o_guard     (guard),
-    .o_fs_notice (o_fs_notice),
-    .o_fs_lead   (o_fs_lead),
-    .o_fs_pending(o_fs_pending),
-    .o_fs_strobe (o_fs_strobe),
-    .o_fs_code   (o_fs_code),
-    .o_overrun   (o_overrun),
-    .o_error     (fs_error),
-    .o_forward   (fs_forward)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_now        (now_r),
+    .i_cfg        (i_cfg),
+    .i_cfg_next   (i_cfg_next),
+    .i_start_req  (i_start_req),
+    .i_frame_busy (i_frame_busy),
+    .i_flush      (i_flush),
+    .i_symbol     (up_raw),
+    .i_phi        (phi),
+    .i_qcyc       (qcyc_r),
+    .i_qcode      (qcode_r),
+    .o_accept     (accept),
+    .o_guard      (guard),
+    .o_fs_notice  (o_fs_notice),
+    .o_fs_lead    (o_fs_lead),
+    .o_fs_pending (o_fs_pending),
+    .o_fs_accepted(o_fs_accepted),
+    .o_fs_strobe  (o_fs_strobe),
+    .o_fs_code    (o_fs_code),
+    .o_overrun    (o_overrun),
+    .o_error      (fs_error),
+    .o_forward    (fs_forward)
   );
 
   // ==========================================================================

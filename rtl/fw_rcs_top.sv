@@ -82,6 +82,8 @@ module fw_rcs_top
   logic                              fs_notice;
   logic          [         FT_W-1:0] fs_lead;
   logic                              fs_pending;
+  logic                              fs_accepted;
+  logic                              frame_hold;
   logic                              frame_busy;
   logic                              run_active;
   logic                              flush;
@@ -129,6 +131,10 @@ module fw_rcs_top
   pwr_status_t                       pwr_status;
   tbase_status_t                     tbase_status;
 
+  // A frame holds the swap from the cycle after its acceptance, which on a
+  // slave comes a cycle before the notice
+  assign frame_hold = frame_busy | fs_pending | fs_accepted;
+
   // ==========================================================================
   // Configuration, profile store, chirp table, interrupts
   // ==========================================================================
@@ -160,7 +166,7 @@ module fw_rcs_top
     .i_tbl_rd      (tbl_rd),
     .i_tbl_addr    (tbl_addr),
     .o_tbl_rdata   (tbl_rdata),
-    .i_frame_busy  (frame_busy | fs_pending),
+    .i_frame_busy  (frame_hold),
     .o_cmd_start   (cmd_start),
     .o_cmd_stop    (cmd_stop),
     .o_cmd_abort   (cmd_abort),
@@ -308,6 +314,7 @@ module fw_rcs_top
     .o_fs_notice    (fs_notice),
     .o_fs_lead      (fs_lead),
     .o_fs_pending   (fs_pending),
+    .o_fs_accepted  (fs_accepted),
     .o_fs_strobe    (o_fs_strobe),
     .o_fs_code      (o_fs_code),
     .o_dn_level     (o_dn_level),
@@ -358,7 +365,7 @@ module fw_rcs_top
     .i_ft              (ft),
     .i_fs_notice       (fs_notice),
     .i_fs_lead         (fs_lead),
-    .i_frame_busy      (frame_busy | fs_pending),
+    .i_frame_busy      (frame_hold),
     .i_run_active      (run_active),
     .i_round_active    (round_active),
     .i_period_remaining(period_remaining),

@@ -85,6 +85,7 @@ module tb_csync
     .o_fs_notice    (fs_notice),
     .o_fs_lead      (fs_lead),
     .o_fs_pending   (fs_pending),
+    .o_fs_accepted  (),
     .o_fs_strobe    (fs_strobe),
     .o_fs_code      (fs_code),
     .o_dn_level     (dn_level),
