@@ -72,6 +72,9 @@ module fw_csync_round
   logic        [      CYCLE_W-1:0] grid_r;
   logic        [  UP_W-FRAC_W-1:0] window_base_r;
   logic        [ROUNDS_LEFT_W-1:0] rounds_left_r;
+  logic                            starting;
+  logic                            ending;
+  logic                            looping;
   logic                            take;
   logic                            at_end;
   logic                            repeat_round;
@@ -81,10 +84,16 @@ module fw_csync_round
   logic                            err_up_r;
   logic                            err_dn_r;
 
-  assign take         = !active_r && i_start_pending && !i_abort;
-  assign at_end       = active_r && !i_abort && (time_r == RT_W'(ROUND_END - 1));
-  assign repeat_round = at_end && is_master && (rounds_left_r != '0);
-  assign o_clear      = take || repeat_round;
+  // The clears and the round time leave the abort out, which keeps the
+  // frame-start acceptance off their wide loads. A clear in an abort cycle
+  // only empties state that the abort drops anyway.
+  assign starting     = !active_r && i_start_pending;
+  assign ending       = active_r && (time_r == RT_W'(ROUND_END - 1));
+  assign looping      = ending && is_master && (rounds_left_r != '0);
+  assign take         = starting && !i_abort;
+  assign at_end       = ending && !i_abort;
+  assign repeat_round = looping && !i_abort;
+  assign o_clear      = starting || looping;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -93,23 +102,30 @@ module fw_csync_round
       grid_r        <= '0;
       window_base_r <= '0;
       rounds_left_r <= '0;
-    end else if (i_abort) begin
-      active_r      <= 1'b0;
-      rounds_left_r <= '0;
-    end else if (take) begin
-      active_r      <= 1'b1;
-      time_r        <= RT_W'(i_now - i_start_grid + 1'b1);
-      grid_r        <= i_start_grid;
-      window_base_r <= (UP_W - FRAC_W)'(i_start_base + CYCLE_W'(SLOT_CYCLES / 2));
-      rounds_left_r <= is_master ? i_cfg.rounds - 1'b1 : '0;
-    end else if (repeat_round) begin
-      time_r        <= RT_W'(ROUND_END - ROUND_PERIOD);
-      grid_r        <= grid_r + CYCLE_W'(ROUND_PERIOD);
-      rounds_left_r <= rounds_left_r - 1'b1;
-    end else if (at_end) begin
-      active_r <= 1'b0;
-    end else if (active_r) begin
-      time_r <= time_r + 1'b1;
+    end else begin
+      if (i_abort) begin
+        active_r      <= 1'b0;
+        rounds_left_r <= '0;
+      end else if (take) begin
+        active_r      <= 1'b1;
+        rounds_left_r <= is_master ? i_cfg.rounds - 1'b1 : '0;
+      end else if (repeat_round) begin
+        rounds_left_r <= rounds_left_r - 1'b1;
+      end else if (at_end) begin
+        active_r <= 1'b0;
+      end
+
+      // Round time and grid, unused once a round is aborted
+      if (starting) begin
+        time_r        <= RT_W'(i_now - i_start_grid + 1'b1);
+        grid_r        <= i_start_grid;
+        window_base_r <= (UP_W - FRAC_W)'(i_start_base + CYCLE_W'(SLOT_CYCLES / 2));
+      end else if (looping) begin
+        time_r <= RT_W'(ROUND_END - ROUND_PERIOD);
+        grid_r <= grid_r + CYCLE_W'(ROUND_PERIOD);
+      end else if (active_r && !ending) begin
+        time_r <= time_r + 1'b1;
+      end
     end
   end
 
@@ -216,7 +232,7 @@ module fw_csync_round
 
   always_ff @(posedge i_clk) begin
     if (o_clear) begin
-      probe_grid_r <= take ? i_start_grid + CYCLE_W'(FIRST_PROBE)
+      probe_grid_r <= starting ? i_start_grid + CYCLE_W'(FIRST_PROBE)
                            : grid_r + CYCLE_W'(ROUND_PERIOD + FIRST_PROBE);
     end else if (probe_issue) begin
       probe_grid_r <= probe_grid_r + CYCLE_W'(SLOT_CYCLES);
