@@ -114,20 +114,33 @@ module fw_csync_est
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Last-tick values. A reset clears the estimates without a commit, so the
+  // cycle after reset is left out.
+  logic               run_q;
+  logic [  PHI_W-1:0] phi_q;
+  logic [DELAY_W-1:0] delay_q;
+  logic               commit_up_q;
+  logic               commit_dn_q;
+  logic               phi_moved;
+  logic               delay_moved;
+
+  always_ff @(posedge i_clk) begin
+    run_q       <= i_rst_n;
+    phi_q       <= phi_r;
+    delay_q     <= delay_r;
+    commit_up_q <= i_commit_up;
+    commit_dn_q <= i_commit_dn;
+  end
+
+  assign phi_moved   = run_q && (phi_r != phi_q);
+  assign delay_moved = run_q && (delay_r != delay_q);
+
   a_phi_at_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phi_r != $past(
-      phi_r
-  )) |-> $past(
-      i_commit_up
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phi_moved |-> commit_up_q)
   else $error("fw_csync_est: PHI changed outside a round end");
 
   a_delay_at_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (delay_r != $past(
-      delay_r
-  )) |-> $past(
-      i_commit_dn
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) delay_moved |-> commit_dn_q)
   else $error("fw_csync_est: D changed outside a round end");
 
   a_commit_quiet :

@@ -281,12 +281,21 @@ module fw_csync_fs
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Last-cycle values, with the cycle after reset left out
+  logic run_q;
+  logic armed_q;
+
+  always_ff @(posedge i_clk) begin
+    run_q   <= i_rst_n;
+    armed_q <= armed_r;
+  end
+
   a_one_strobe_per_notice :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) notice_r |-> $past(!armed_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (notice_r && run_q) |-> !armed_q)
   else $error("fw_csync_fs: notice while a strobe is pending");
 
   a_strobe_armed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) strobe_r |-> $past(armed_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (strobe_r && run_q) |-> armed_q)
   else $error("fw_csync_fs: strobe without a notice");
 
   a_phi_carry :

@@ -456,6 +456,15 @@ module fw_csync_round
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Last-tick values, with the cycle after reset left out
+  logic run_q;
+  logic end_q;
+
+  always_ff @(posedge i_clk) begin
+    run_q <= i_rst_n;
+    end_q <= end_r;
+  end
+
   a_probe_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) probe_index_r <= INDEX_W'(NUM_PROBES))
   else $error("fw_csync_round: probe index out of range");
@@ -485,7 +494,7 @@ module fw_csync_round
   else $error("fw_csync_round: sample still in flight at the round end");
 
   a_end_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_r |-> !$past(end_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (end_r && run_q) |-> !end_q)
   else $error("fw_csync_round: round end longer than one cycle");
 `endif
 
