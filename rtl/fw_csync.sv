@@ -71,30 +71,47 @@ module fw_csync
   // Estimates and launch offsets
   // ==========================================================================
 
+  // Offsets 2 x PHI - D for the launches of a slave and -D for those of a
+  // master, each with the rounded cycle and code of an FS or ROUND launch.
+  // They follow the committed estimates one cycle late, and every launch
+  // takes them at least one cycle after the commit that it must use.
   logic        [   PHI_W-1:0] phi;
   logic        [ DELAY_W-1:0] delay;
   logic                       phi_valid;
   logic                       delay_valid;
   logic        [   PHI_W-1:0] phi_used;
-  logic signed [OFFSET_W-1:0] offset_r;
-  logic signed [OFFSET_W-1:0] rounded_offset;
-  logic signed [  QCYC_W-1:0] qcyc_r;
-  logic        [  CODE_W-1:0] qcode_r;
+  logic signed [OFFSET_W-1:0] delay_term;
+  logic signed [OFFSET_W-1:0] phi_term;
+  logic signed [OFFSET_W-1:0] master_rounded;
+  logic signed [OFFSET_W-1:0] slave_rounded;
+  logic signed [OFFSET_W-1:0] master_offset_r;
+  logic signed [OFFSET_W-1:0] slave_offset_r;
+  logic signed [  QCYC_W-1:0] master_qcyc_r;
+  logic        [  CODE_W-1:0] master_qcode_r;
+  logic signed [  QCYC_W-1:0] slave_qcyc_r;
+  logic        [  CODE_W-1:0] slave_qcode_r;
 
   assign phi_used       = is_slave ? phi : '0;
-  assign rounded_offset = offset_r + OFFSET_W'(8);
+  assign delay_term     = $signed({1'b0, delay[OFFSET_W-2:0]});
+  assign phi_term       = $signed(OFFSET_W'({phi, 1'b0}));
+  assign master_rounded = OFFSET_W'(8) - delay_term;
+  assign slave_rounded  = phi_term + OFFSET_W'(8) - delay_term;
 
-  // Offsets follow the committed estimates one and two cycles late. The
-  // next launch is always at least 40 cycles after a commit.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      offset_r <= '0;
-      qcyc_r   <= '0;
-      qcode_r  <= '0;
+      master_offset_r <= '0;
+      slave_offset_r  <= '0;
+      master_qcyc_r   <= '0;
+      master_qcode_r  <= '0;
+      slave_qcyc_r    <= '0;
+      slave_qcode_r   <= '0;
     end else begin
-      offset_r <= $signed(OFFSET_W'({phi_used, 1'b0})) - $signed({1'b0, delay[OFFSET_W-2:0]});
-      qcyc_r   <= QCYC_W'(rounded_offset >>> OFFSET_FRAC_W);
-      qcode_r  <= rounded_offset[OFFSET_FRAC_W-1:OFFSET_TAP_SHIFT];
+      master_offset_r <= -delay_term;
+      slave_offset_r  <= phi_term - delay_term;
+      master_qcyc_r   <= QCYC_W'(master_rounded >>> OFFSET_FRAC_W);
+      master_qcode_r  <= master_rounded[OFFSET_FRAC_W-1:OFFSET_TAP_SHIFT];
+      slave_qcyc_r    <= QCYC_W'(slave_rounded >>> OFFSET_FRAC_W);
+      slave_qcode_r   <= slave_rounded[OFFSET_FRAC_W-1:OFFSET_TAP_SHIFT];
     end
   end
 
@@ -138,29 +155,31 @@ module fw_csync
   launch_t fs_forward;
 
   fw_csync_fs u_fs (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_now        (now_r),
-    .i_cfg        (i_cfg),
-    .i_cfg_next   (i_cfg_next),
-    .i_start_req  (i_start_req),
-    .i_frame_busy (i_frame_busy),
-    .i_flush      (i_flush),
-    .i_symbol     (up_raw),
-    .i_phi        (phi),
-    .i_qcyc       (qcyc_r),
-    .i_qcode      (qcode_r),
-    .o_accept     (accept),
-    .o_guard      (guard),
-    .o_fs_notice  (o_fs_notice),
-    .o_fs_lead    (o_fs_lead),
-    .o_fs_pending (o_fs_pending),
-    .o_fs_accepted(o_fs_accepted),
-    .o_fs_strobe  (o_fs_strobe),
-    .o_fs_code    (o_fs_code),
-    .o_overrun    (o_overrun),
-    .o_error      (fs_error),
-    .o_forward    (fs_forward)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_now         (now_r),
+    .i_cfg         (i_cfg),
+    .i_cfg_next    (i_cfg_next),
+    .i_start_req   (i_start_req),
+    .i_frame_busy  (i_frame_busy),
+    .i_flush       (i_flush),
+    .i_symbol      (up_raw),
+    .i_phi         (phi),
+    .i_master_qcyc (master_qcyc_r),
+    .i_master_qcode(master_qcode_r),
+    .i_slave_qcyc  (slave_qcyc_r),
+    .i_slave_qcode (slave_qcode_r),
+    .o_accept      (accept),
+    .o_guard       (guard),
+    .o_fs_notice   (o_fs_notice),
+    .o_fs_lead     (o_fs_lead),
+    .o_fs_pending  (o_fs_pending),
+    .o_fs_accepted (o_fs_accepted),
+    .o_fs_strobe   (o_fs_strobe),
+    .o_fs_code     (o_fs_code),
+    .o_overrun     (o_overrun),
+    .o_error       (fs_error),
+    .o_forward     (fs_forward)
   );
 
   // ==========================================================================
@@ -187,9 +206,9 @@ module fw_csync
     .i_accept       (accept),
     .i_symbol       (up_symbol),
     .i_stuck        (up_stuck),
-    .i_phi          (phi_used),
-    .i_qcyc         (qcyc_r),
-    .i_qcode        (qcode_r),
+    .i_phi          (phi),
+    .i_qcyc         (slave_qcyc_r),
+    .i_qcode        (slave_qcode_r),
     .i_active       (round_busy),
     .i_end          (round_end),
     .o_start_pending(start_pending),
@@ -218,6 +237,13 @@ module fw_csync
   logic signed [SAMPLE_W-1:0] dn_sample;
   logic                       commit_up;
   logic                       commit_dn;
+  logic signed [OFFSET_W-1:0] round_offset;
+  logic signed [  QCYC_W-1:0] round_qcyc;
+  logic        [  CODE_W-1:0] round_qcode;
+
+  assign round_offset = is_slave ? slave_offset_r : master_offset_r;
+  assign round_qcyc   = is_slave ? slave_qcyc_r : master_qcyc_r;
+  assign round_qcode  = is_slave ? slave_qcode_r : master_qcode_r;
 
   fw_csync_rx u_echo_rx (
     .i_clk   (round_clk),
@@ -238,9 +264,9 @@ module fw_csync
     .i_start_grid   (start_grid),
     .i_start_base   (start_base),
     .i_abort        (accept),
-    .i_offset       (offset_r),
-    .i_qcyc         (qcyc_r),
-    .i_qcode        (qcode_r),
+    .i_offset       (round_offset),
+    .i_qcyc         (round_qcyc),
+    .i_qcode        (round_qcode),
     .i_up           (up_symbol),
     .i_up_stuck     (up_stuck),
     .i_echo         (echo_symbol),

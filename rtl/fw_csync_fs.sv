@@ -16,8 +16,10 @@ module fw_csync_fs
   input  logic                      i_flush,
   input  symbol_t                   i_symbol,
   input  logic        [  PHI_W-1:0] i_phi,
-  input  logic signed [ QCYC_W-1:0] i_qcyc,
-  input  logic        [ CODE_W-1:0] i_qcode,
+  input  logic signed [ QCYC_W-1:0] i_master_qcyc,
+  input  logic        [ CODE_W-1:0] i_master_qcode,
+  input  logic signed [ QCYC_W-1:0] i_slave_qcyc,
+  input  logic        [ CODE_W-1:0] i_slave_qcode,
   output logic                      o_accept,
   output logic                      o_guard,
   output logic                      o_fs_notice,
@@ -233,7 +235,8 @@ module fw_csync_fs
   // ==========================================================================
 
   // Both launches are formed in the cycle after acceptance, from the active
-  // copy of the frame
+  // copy of the frame and from offsets that already follow the estimates
+  // committed in the acceptance cycle.
   logic               forward_valid_r;
   logic [CYCLE_W-1:0] forward_target_r;
   logic [ CODE_W-1:0] forward_code_r;
@@ -248,11 +251,12 @@ module fw_csync_fs
 
   always_ff @(posedge i_clk) begin
     if (local_r) begin
-      forward_target_r <= i_now + CYCLE_W'(MASTER_FORWARD - 1) + cycle_offset(i_qcyc);
+      forward_target_r <= i_now + CYCLE_W'(MASTER_FORWARD - 1) + cycle_offset(i_master_qcyc);
+      forward_code_r   <= i_master_qcode;
     end else begin
-      forward_target_r <= grid_r + CYCLE_W'(SLAVE_FORWARD) + cycle_offset(i_qcyc);
+      forward_target_r <= grid_r + CYCLE_W'(SLAVE_FORWARD) + cycle_offset(i_slave_qcyc);
+      forward_code_r   <= i_slave_qcode;
     end
-    forward_code_r <= i_qcode;
   end
 
   assign o_forward.valid  = forward_valid_r;
