@@ -135,7 +135,7 @@ module fw_csync
     .o_symbol(up_raw)
   );
 
-  // The frame start gates the raw symbols with the role of its own frame
+  // The frame start and the rounds gate the raw symbols with their own role
   always_comb begin
     up_symbol       = up_raw;
     up_symbol.valid = up_raw.valid && is_slave;
@@ -186,14 +186,15 @@ module fw_csync
   // Round start control (never gated)
   // ==========================================================================
 
-  logic                  start_pending;
-  logic    [CYCLE_W-1:0] start_grid;
-  logic    [CYCLE_W-1:0] start_base;
-  logic                  ctrl_error;
-  launch_t               round_forward;
-  logic                  round_busy;
-  logic                  round_end;
-  logic                  round_end_error;
+  logic                     start_pending;
+  logic       [CYCLE_W-1:0] start_grid;
+  logic       [CYCLE_W-1:0] start_base;
+  csync_cfg_t               round_cfg;
+  logic                     ctrl_error;
+  launch_t                  round_forward;
+  logic                     round_busy;
+  logic                     round_end;
+  logic                     round_end_error;
 
   fw_csync_ctrl u_ctrl (
     .i_clk          (i_clk),
@@ -214,6 +215,7 @@ module fw_csync
     .o_start_pending(start_pending),
     .o_start_grid   (start_grid),
     .o_start_base   (start_base),
+    .o_round_cfg    (round_cfg),
     .o_echo_en      (o_up_echo_en),
     .o_error        (ctrl_error),
     .o_forward      (round_forward)
@@ -237,13 +239,16 @@ module fw_csync
   logic signed [SAMPLE_W-1:0] dn_sample;
   logic                       commit_up;
   logic                       commit_dn;
+  logic                       round_slave;
   logic signed [OFFSET_W-1:0] round_offset;
   logic signed [  QCYC_W-1:0] round_qcyc;
   logic        [  CODE_W-1:0] round_qcode;
 
-  assign round_offset = is_slave ? slave_offset_r : master_offset_r;
-  assign round_qcyc   = is_slave ? slave_qcyc_r : master_qcyc_r;
-  assign round_qcode  = is_slave ? slave_qcode_r : master_qcode_r;
+  // A round launches with the offsets of the role that it started with
+  assign round_slave  = (round_cfg.role == ROLE_SLAVE);
+  assign round_offset = round_slave ? slave_offset_r : master_offset_r;
+  assign round_qcyc   = round_slave ? slave_qcyc_r : master_qcyc_r;
+  assign round_qcode  = round_slave ? slave_qcode_r : master_qcode_r;
 
   fw_csync_rx u_echo_rx (
     .i_clk   (round_clk),
@@ -259,7 +264,7 @@ module fw_csync
     .i_clk          (round_clk),
     .i_rst_n        (i_rst_n),
     .i_now          (now_r),
-    .i_cfg          (i_cfg),
+    .i_round_cfg    (round_cfg),
     .i_start_pending(start_pending),
     .i_start_grid   (start_grid),
     .i_start_base   (start_base),
@@ -267,8 +272,8 @@ module fw_csync
     .i_offset       (round_offset),
     .i_qcyc         (round_qcyc),
     .i_qcode        (round_qcode),
-    .i_up           (up_symbol),
-    .i_up_stuck     (up_stuck),
+    .i_up           (up_raw),
+    .i_up_stuck     (up_raw_stuck),
     .i_echo         (echo_symbol),
     .i_echo_stuck   (echo_raw_stuck),
     .o_active       (round_busy),

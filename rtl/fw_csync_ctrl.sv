@@ -24,6 +24,7 @@ module fw_csync_ctrl
   output logic                      o_start_pending,
   output logic        [CYCLE_W-1:0] o_start_grid,
   output logic        [CYCLE_W-1:0] o_start_base,
+  output csync_cfg_t                o_round_cfg,
   output logic                      o_echo_en,
   output logic                      o_error,
   output launch_t                   o_forward
@@ -84,19 +85,27 @@ module fw_csync_ctrl
   // The request stays pending until the gated round logic reports active,
   // so a ROUND that wakes a slave from deep idle is not lost while its round
   // clock starts.
-  logic               pending_r;
-  logic [CYCLE_W-1:0] grid_r;
-  logic [CYCLE_W-1:0] base_r;
-  logic               slave_started_r;
-  logic               echo_r;
+  logic                     pending_r;
+  logic       [CYCLE_W-1:0] grid_r;
+  logic       [CYCLE_W-1:0] base_r;
+  logic                     slave_started_r;
+  logic                     echo_r;
+  csync_cfg_t               round_cfg_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r       <= 1'b0;
       slave_started_r <= 1'b0;
       echo_r          <= 1'b0;
+      round_cfg_r     <= '0;
     end else begin
       slave_started_r <= start_slave;
+
+      // The rounds of a start keep the settings of the active copy in the
+      // start cycle, whatever a later swap brings
+      if (start_master || start_slave) begin
+        round_cfg_r <= i_cfg;
+      end
 
       if (i_accept) begin
         pending_r <= 1'b0;
@@ -126,6 +135,7 @@ module fw_csync_ctrl
   assign o_start_pending = pending_r;
   assign o_start_grid    = grid_r;
   assign o_start_base    = base_r;
+  assign o_round_cfg     = round_cfg_r;
   assign o_echo_en       = echo_r;
 
   // ==========================================================================
@@ -140,7 +150,7 @@ module fw_csync_ctrl
     if (!i_rst_n) begin
       forward_valid_r <= 1'b0;
     end else begin
-      forward_valid_r <= slave_started_r && !i_cfg.last && !i_accept;
+      forward_valid_r <= slave_started_r && !round_cfg_r.last && !i_accept;
     end
   end
 
@@ -156,7 +166,7 @@ module fw_csync_ctrl
 
   logic unused_bits;
 
-  assign unused_bits = ^{i_symbol.width, snapped[FRAC_W-1:0], i_cfg.position, i_cfg.fs_latency};
+  assign unused_bits = ^{i_symbol.width, snapped[FRAC_W-1:0]};
 
   // ==========================================================================
   // Upstream errors
@@ -198,7 +208,8 @@ module fw_csync_ctrl
   else $error("fw_csync_ctrl: round start while a frame is pending or running");
 
   a_echo_slave :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) echo_r |-> is_slave)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    echo_r |-> (round_cfg_r.role == ROLE_SLAVE))
   else $error("fw_csync_ctrl: echo enabled on a device that is not a slave");
 `endif
 

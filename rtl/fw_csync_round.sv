@@ -9,7 +9,7 @@ module fw_csync_round
   input  logic                       i_clk,
   input  logic                       i_rst_n,
   input  logic        [ CYCLE_W-1:0] i_now,
-  input  csync_cfg_t                 i_cfg,
+  input  csync_cfg_t                 i_round_cfg,
   input  logic                       i_start_pending,
   input  logic        [ CYCLE_W-1:0] i_start_grid,
   input  logic        [ CYCLE_W-1:0] i_start_base,
@@ -46,7 +46,7 @@ module fw_csync_round
   localparam int SLOT_BITS = SLOT_CYCLE_W + FRAC_W;
   localparam int UP_GUARD_W = 2;
   localparam int UP_W = SLOT_BITS + SLOT_W + UP_GUARD_W;
-  localparam int ROUNDS_LEFT_W = $bits(i_cfg.rounds);
+  localparam int ROUNDS_LEFT_W = $bits(i_round_cfg.rounds);
   localparam int SWEEP_TAPS = 8;
   localparam int SWEEP_W = $clog2(SWEEP_TAPS);
   localparam int ECHO_CYCLE_W = 8;
@@ -58,10 +58,11 @@ module fw_csync_round
   logic up_side;
   logic dn_side;
 
-  assign is_slave  = (i_cfg.role == ROLE_SLAVE);
-  assign is_master = (i_cfg.role == ROLE_MASTER);
+  // Settings that the round started with, which a swap during it leaves alone
+  assign is_slave  = (i_round_cfg.role == ROLE_SLAVE);
+  assign is_master = (i_round_cfg.role == ROLE_MASTER);
   assign up_side   = is_slave;
-  assign dn_side   = (is_slave || is_master) && !i_cfg.last;
+  assign dn_side   = (is_slave || is_master) && !i_round_cfg.last;
 
   // ==========================================================================
   // Round sequence
@@ -108,7 +109,7 @@ module fw_csync_round
         rounds_left_r <= '0;
       end else if (take) begin
         active_r      <= 1'b1;
-        rounds_left_r <= is_master ? i_cfg.rounds - 1'b1 : '0;
+        rounds_left_r <= is_master ? i_round_cfg.rounds - 1'b1 : '0;
       end else if (repeat_round) begin
         rounds_left_r <= rounds_left_r - 1'b1;
       end else if (at_end) begin
@@ -348,19 +349,23 @@ module fw_csync_round
   logic echo_stuck_event;
   logic late_up;
   logic late_dn;
-
-  assign up_stuck_event   = active_r && up_side && i_up_stuck;
-  assign echo_stuck_event = active_r && dn_side && i_echo_stuck;
-  assign o_echo_stuck     = echo_stuck_event;
+  logic up_missing;
+  logic dn_missing;
 
   // The error flags lag their events by a cycle, so the round end also takes
   // the events of its own cycle. Every slot and echo window has closed by
   // then, so any symbol there is an error, and the window arithmetic stays
-  // off the commit path.
+  // off the commit path. A side also fails on every slot without its probe,
+  // counted upstream as accepted probes and downstream as launched ones.
+  assign up_stuck_event   = active_r && up_side && i_up_stuck;
+  assign echo_stuck_event = active_r && dn_side && i_echo_stuck;
+  assign o_echo_stuck     = echo_stuck_event;
   assign late_up          = up_stuck_event || up_event;
   assign late_dn          = echo_stuck_event || echo_event;
-  assign final_err_up     = up_side && (err_up_r || late_up || (up_next_r != INDEX_W'(NUM_PROBES)));
-  assign final_err_dn     = dn_side && (err_dn_r || late_dn);
+  assign up_missing       = (up_next_r != INDEX_W'(NUM_PROBES));
+  assign dn_missing       = (probe_index_r != INDEX_W'(NUM_PROBES));
+  assign final_err_up     = up_side && (err_up_r || late_up || up_missing);
+  assign final_err_dn     = dn_side && (err_dn_r || late_dn || dn_missing);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -448,7 +453,7 @@ module fw_csync_round
 
   logic unused_bits;
 
-  assign unused_bits = ^{i_cfg.position, i_cfg.auto_round, i_cfg.fs_latency,
+  assign unused_bits = ^{i_round_cfg.position, i_round_cfg.auto_round, i_round_cfg.fs_latency,
                          i_up.rise[LTIME_W-1:UP_W], i_echo.rise[LTIME_W-1:FRAC_W+ECHO_CYCLE_W]};
 
   // ==========================================================================
