@@ -60,16 +60,20 @@ module fw_csync_fs
   logic local_r;
   logic snap_valid_r;
   logic frame_held;
+  logic accept_open;
   logic accept_local;
   logic fs_symbol;
   logic accept_fs;
   logic reject_fs;
 
+  // The flush cycle cancels every frame that holds the guard, so a request
+  // in that cycle starts a new frame.
   assign frame_held   = notice_r || armed_r || snap_valid_r || i_frame_busy;
-  assign accept_local = i_start_req && !next_slave && !frame_held;
+  assign accept_open  = !frame_held || i_flush;
+  assign accept_local = i_start_req && !next_slave && accept_open;
   assign fs_symbol    = i_symbol.valid && (i_symbol.kind == SYM_FS) && next_slave;
-  assign accept_fs    = fs_symbol && !frame_held;
-  assign reject_fs    = fs_symbol && frame_held;
+  assign accept_fs    = fs_symbol && accept_open;
+  assign reject_fs    = fs_symbol && !accept_open;
   assign o_accept     = accept_local || accept_fs;
   assign o_guard      = frame_held;
 
@@ -169,12 +173,12 @@ module fw_csync_fs
       strobe_r    <= 1'b0;
       code_r      <= '0;
     end else begin
-      notice_r <= accept_local || snap_valid_r;
+      notice_r <= accept_local || (snap_valid_r && !i_flush);
       local_r  <= accept_local;
       strobe_r <= fire && !i_flush;
 
-      // An abort cancels a pending frame start. A local request in the flush
-      // cycle comes after the abort, so it is kept.
+      // A local request in the flush cycle comes after the abort, so it is
+      // kept, while a slave FS accepted in the command cycle is cancelled
       if (accept_local) begin
         armed_r     <= 1'b1;
         lead_r      <= local_lead;
@@ -194,7 +198,7 @@ module fw_csync_fs
         target_r <= i_now + CYCLE_W'(lead_r) - 1'b1;
       end
 
-      if (fire) begin
+      if (fire && !i_flush) begin
         code_r <= code_next_r;
       end
     end
@@ -286,21 +290,33 @@ module fw_csync_fs
 
 `ifndef SYNTHESIS
   // Last-cycle values, with the cycle after reset left out
-  logic run_q;
-  logic armed_q;
+  logic              run_q;
+  logic              armed_q;
+  logic              flush_q;
+  logic [CODE_W-1:0] code_q;
+  logic              code_moved;
 
   always_ff @(posedge i_clk) begin
     run_q   <= i_rst_n;
     armed_q <= armed_r;
+    flush_q <= i_flush;
+    code_q  <= code_r;
   end
 
+  assign code_moved = run_q && (code_r != code_q);
+
   a_one_strobe_per_notice :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (notice_r && run_q) |-> !armed_q)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (notice_r && run_q) |-> !armed_q || flush_q)
   else $error("fw_csync_fs: notice while a strobe is pending");
 
   a_strobe_armed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (strobe_r && run_q) |-> armed_q)
   else $error("fw_csync_fs: strobe without a notice");
+
+  a_code_with_strobe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) code_moved |-> strobe_r)
+  else $error("fw_csync_fs: code changed without a strobe");
 
   a_phi_carry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phi_carry == rounded_phi[ROUNDED_W-1])

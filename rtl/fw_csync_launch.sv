@@ -130,8 +130,13 @@ module fw_csync_launch
                       && !(i_round.target - i_now >= CYCLE_W'(1 << (CYCLE_W - 1))))
   else $error("fw_csync_launch: round launch requested too late");
 
+  // An FS of a frame accepted after an abort replaces the FS of the aborted
+  // frame, and nothing else is ever replaced
   a_forward_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_forward.valid |-> !forward_armed_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_forward.valid && forward_armed_r)
+    |-> (i_forward.width == LAUNCH_WIDTH_W'(WIDTH_FS))
+        && (forward_width_r == LAUNCH_WIDTH_W'(WIDTH_FS)))
   else $error("fw_csync_launch: forward request overwrites an armed launch");
 
   a_width :
