@@ -153,33 +153,35 @@ module fw_csync
   logic    guard;
   logic    fs_error;
   launch_t fs_forward;
+  logic    fs_forward_pending;
 
   fw_csync_fs u_fs (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_now         (now_r),
-    .i_cfg         (i_cfg),
-    .i_cfg_next    (i_cfg_next),
-    .i_start_req   (i_start_req),
-    .i_frame_busy  (i_frame_busy),
-    .i_flush       (i_flush),
-    .i_symbol      (up_raw),
-    .i_phi         (phi),
-    .i_master_qcyc (master_qcyc_r),
-    .i_master_qcode(master_qcode_r),
-    .i_slave_qcyc  (slave_qcyc_r),
-    .i_slave_qcode (slave_qcode_r),
-    .o_accept      (accept),
-    .o_guard       (guard),
-    .o_fs_notice   (o_fs_notice),
-    .o_fs_lead     (o_fs_lead),
-    .o_fs_pending  (o_fs_pending),
-    .o_fs_accepted (o_fs_accepted),
-    .o_fs_strobe   (o_fs_strobe),
-    .o_fs_code     (o_fs_code),
-    .o_overrun     (o_overrun),
-    .o_error       (fs_error),
-    .o_forward     (fs_forward)
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_now            (now_r),
+    .i_cfg            (i_cfg),
+    .i_cfg_next       (i_cfg_next),
+    .i_start_req      (i_start_req),
+    .i_frame_busy     (i_frame_busy),
+    .i_flush          (i_flush),
+    .i_symbol         (up_raw),
+    .i_phi            (phi),
+    .i_master_qcyc    (master_qcyc_r),
+    .i_master_qcode   (master_qcode_r),
+    .i_slave_qcyc     (slave_qcyc_r),
+    .i_slave_qcode    (slave_qcode_r),
+    .o_accept         (accept),
+    .o_guard          (guard),
+    .o_fs_notice      (o_fs_notice),
+    .o_fs_lead        (o_fs_lead),
+    .o_fs_pending     (o_fs_pending),
+    .o_fs_accepted    (o_fs_accepted),
+    .o_fs_strobe      (o_fs_strobe),
+    .o_fs_code        (o_fs_code),
+    .o_overrun        (o_overrun),
+    .o_error          (fs_error),
+    .o_forward        (fs_forward),
+    .o_forward_pending(fs_forward_pending)
   );
 
   // ==========================================================================
@@ -195,6 +197,10 @@ module fw_csync
   logic                     round_busy;
   logic                     round_end;
   logic                     round_end_error;
+  logic                     forward_busy;
+  logic                     launch_busy;
+
+  assign launch_busy = fs_forward_pending || forward_busy;
 
   fw_csync_ctrl u_ctrl (
     .i_clk          (i_clk),
@@ -205,6 +211,7 @@ module fw_csync
     .i_frame_end    (i_frame_end),
     .i_guard        (guard),
     .i_accept       (accept),
+    .i_launch_busy  (launch_busy),
     .i_symbol       (up_symbol),
     .i_stuck        (up_stuck),
     .i_phi          (phi),
@@ -328,7 +335,8 @@ module fw_csync
     .i_round_cancel(accept),
     .o_dn_level    (o_dn_level),
     .o_dn_code     (o_dn_code),
-    .o_round_fire  (round_fire)
+    .o_round_fire  (round_fire),
+    .o_forward_busy(forward_busy)
   );
 
   // ==========================================================================

@@ -14,6 +14,7 @@ module fw_csync_ctrl
   input  logic                      i_frame_end,
   input  logic                      i_guard,
   input  logic                      i_accept,
+  input  logic                      i_launch_busy,
   input  symbol_t                   i_symbol,
   input  logic                      i_stuck,
   input  logic        [  PHI_W-1:0] i_phi,
@@ -51,8 +52,10 @@ module fw_csync_ctrl
 
   assign request      = is_master && (i_cfg.rounds != '0)
                         && (i_cmd_round || (i_frame_end && i_cfg.auto_round));
+  // A request also waits for an FS launch that an abort has left scheduled,
+  // until that pulse has left the down wire, so the ROUND never meets it
   assign wanted = hold_r || request;
-  assign start_master = wanted && is_master && !i_guard && !i_accept && !busy;
+  assign start_master = wanted && is_master && !i_guard && !i_accept && !busy && !i_launch_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -30,7 +30,8 @@ module fw_csync_fs
   output logic        [ CODE_W-1:0] o_fs_code,
   output logic                      o_overrun,
   output logic                      o_error,
-  output launch_t                   o_forward
+  output launch_t                   o_forward,
+  output logic                      o_forward_pending
 );
 
   localparam int MASTER_FORWARD = FS_GUARD + HOP_CYCLES - LAUNCH_LEAD;
@@ -263,10 +264,11 @@ module fw_csync_fs
     end
   end
 
-  assign o_forward.valid  = forward_valid_r;
-  assign o_forward.target = forward_target_r;
-  assign o_forward.code   = forward_code_r;
-  assign o_forward.width  = LAUNCH_WIDTH_W'(WIDTH_FS);
+  assign o_forward.valid   = forward_valid_r;
+  assign o_forward.target  = forward_target_r;
+  assign o_forward.code    = forward_code_r;
+  assign o_forward.width   = LAUNCH_WIDTH_W'(WIDTH_FS);
+  assign o_forward_pending = local_r || snap_valid_r || forward_valid_r;
 
   logic unused_bits;
 

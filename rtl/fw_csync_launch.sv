@@ -14,7 +14,8 @@ module fw_csync_launch
   input  logic                  i_round_cancel,
   output logic                  o_dn_level,
   output logic    [ CODE_W-1:0] o_dn_code,
-  output logic                  o_round_fire
+  output logic                  o_round_fire,
+  output logic                  o_forward_busy
 );
 
   // ==========================================================================
@@ -75,22 +76,26 @@ module fw_csync_launch
   // ==========================================================================
 
   logic                      level_r;
+  logic                      forward_pulse_r;
   logic [        CODE_W-1:0] code_r;
   logic [LAUNCH_WIDTH_W-1:0] remain_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      level_r  <= 1'b0;
-      code_r   <= '0;
-      remain_r <= '0;
+      level_r         <= 1'b0;
+      forward_pulse_r <= 1'b0;
+      code_r          <= '0;
+      remain_r        <= '0;
     end else if (fire_forward) begin
-      level_r  <= 1'b1;
-      code_r   <= forward_code_r;
-      remain_r <= forward_width_r - 1'b1;
+      level_r         <= 1'b1;
+      forward_pulse_r <= 1'b1;
+      code_r          <= forward_code_r;
+      remain_r        <= forward_width_r - 1'b1;
     end else if (fire_round) begin
-      level_r  <= 1'b1;
-      code_r   <= round_code_r;
-      remain_r <= round_width_r - 1'b1;
+      level_r         <= 1'b1;
+      forward_pulse_r <= 1'b0;
+      code_r          <= round_code_r;
+      remain_r        <= round_width_r - 1'b1;
     end else if (level_r) begin
       if (remain_r == '0) begin
         level_r <= 1'b0;
@@ -100,9 +105,12 @@ module fw_csync_launch
     end
   end
 
-  assign o_dn_level   = level_r;
-  assign o_dn_code    = code_r;
-  assign o_round_fire = fire_round;
+  assign o_dn_level     = level_r;
+  assign o_dn_code      = code_r;
+  assign o_round_fire   = fire_round;
+
+  // Busy from the request until the forwarded pulse has left the wire
+  assign o_forward_busy = forward_armed_r || (level_r && forward_pulse_r);
 
   // ==========================================================================
   // Assertions
