@@ -127,13 +127,20 @@ module fw_rcs_top
   logic                              cen_round;
 
   sched_status_t                     sched_status;
+  sched_status_t                     frame_status;
   csync_status_t                     csync_status;
   pwr_status_t                       pwr_status;
   tbase_status_t                     tbase_status;
 
-  // A frame holds the swap from the cycle after its acceptance, which on a
-  // slave comes a cycle before the notice
+  // A frame is pending from the cycle after its acceptance, which on a slave
+  // comes a cycle before the notice. It holds the swap and shows in STATUS
+  // from then.
   assign frame_hold = frame_busy | fs_pending | fs_accepted;
+
+  always_comb begin
+    frame_status               = sched_status;
+    frame_status.frame_pending = sched_status.frame_pending | fs_accepted;
+  end
 
   // ==========================================================================
   // Configuration, profile store, chirp table, interrupts
@@ -177,7 +184,7 @@ module fw_rcs_top
     .i_late        (late),
     .i_overrun     (overrun),
     .i_csync_errors(csync_errors),
-    .i_sched_status(sched_status),
+    .i_sched_status(frame_status),
     .i_csync_status(csync_status),
     .i_pwr_status  (pwr_status),
     .i_tbase_status(tbase_status)
