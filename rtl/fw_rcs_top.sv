@@ -82,6 +82,8 @@ module fw_rcs_top
   logic                              fs_notice;
   logic          [         FT_W-1:0] fs_lead;
   logic                              fs_pending;
+  logic                              fs_accepted;
+  logic                              frame_hold;
   logic                              frame_busy;
   logic                              run_active;
   logic                              flush;
@@ -126,9 +128,20 @@ module fw_rcs_top
   logic                              cen_round;
 
   sched_status_t                     sched_status;
+  sched_status_t                     frame_status;
   csync_status_t                     csync_status;
   pwr_status_t                       pwr_status;
   tbase_status_t                     tbase_status;
+
+  // A frame is pending from the cycle after its acceptance, which on a slave
+  // comes a cycle before the notice. It holds the swap and shows in STATUS
+  // from then.
+  assign frame_hold = frame_busy | fs_pending | fs_accepted;
+
+  always_comb begin
+    frame_status               = sched_status;
+    frame_status.frame_pending = sched_status.frame_pending | fs_accepted;
+  end
 
   // ==========================================================================
   // Configuration, profile store, chirp table, interrupts
@@ -161,7 +174,7 @@ module fw_rcs_top
     .i_tbl_rd      (tbl_rd),
     .i_tbl_addr    (tbl_addr),
     .o_tbl_rdata   (tbl_rdata),
-    .i_frame_busy  (frame_busy | fs_pending),
+    .i_frame_busy  (frame_hold),
     .o_cmd_start   (cmd_start),
     .o_cmd_stop    (cmd_stop),
     .o_cmd_abort   (cmd_abort),
@@ -172,7 +185,7 @@ module fw_rcs_top
     .i_late        (late),
     .i_overrun     (overrun),
     .i_csync_errors(csync_errors),
-    .i_sched_status(sched_status),
+    .i_sched_status(frame_status),
     .i_csync_status(csync_status),
     .i_pwr_status  (pwr_status),
     .i_tbase_status(tbase_status)
@@ -310,6 +323,7 @@ module fw_rcs_top
     .o_fs_notice    (fs_notice),
     .o_fs_lead      (fs_lead),
     .o_fs_pending   (fs_pending),
+    .o_fs_accepted  (fs_accepted),
     .o_fs_strobe    (o_fs_strobe),
     .o_fs_code      (o_fs_code),
     .o_dn_level     (o_dn_level),
@@ -360,7 +374,7 @@ module fw_rcs_top
     .i_ft              (ft),
     .i_fs_notice       (fs_notice),
     .i_fs_lead         (fs_lead),
-    .i_frame_busy      (frame_busy | fs_pending),
+    .i_frame_busy      (frame_hold),
     .i_run_active      (run_active),
     .i_round_active    (round_active),
     .i_period_remaining(period_remaining),
