@@ -168,8 +168,11 @@ module fw_sched
                          ((i_cfg.frame.frame_count == '0) ||
                           (frames_started_r != frame_count_m1_r));
   assign period_arm = frame_starting && more_frames;
-  assign period_disarm = !run_active_r || stop_pending_r || stop_r || flush_r ||
-                         (frame_starting && !more_frames);
+
+  // STOP and ABORT disarm the timer in their command cycle, because its
+  // request is registered a cycle ahead and would still go out in the next.
+  assign period_disarm = !run_active_r || stop_pending_r || stop_r || flush_r || i_cmd_stop ||
+                         i_cmd_abort || (frame_starting && !more_frames);
 
   fw_sched_period u_period (
     .i_clk       (i_clk),
@@ -182,9 +185,10 @@ module fw_sched
     .o_remaining (o_period_remaining)
   );
 
+  // A flush ends the run, so the timer's request of the flush cycle is dropped
   assign o_start_req = requester && ((i_cmd_start && i_cfg.frame.src_sw) ||
                                      (trigger_req_r && i_cfg.frame.src_trig) ||
-                                     period_req);
+                                     (period_req && !flush_r));
 
   // ==========================================================================
   // Frame timer
