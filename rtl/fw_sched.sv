@@ -94,6 +94,7 @@ module fw_sched
   logic        [      COUNT_W-1:0] frames_started_nxt;
   logic        [      COUNT_W-1:0] frame_count_m1_r;
   logic                            last_frame;
+  logic                            run_start;
 
   logic                            frame_busy_r;
   logic                            frame_active_r;
@@ -315,6 +316,10 @@ module fw_sched
 
   assign last_frame    = (i_cfg.frame.frame_count != '0) && (frames_done_r == frame_count_m1_r);
 
+  // A notice that meets STOP belongs to the run that STOP ends. With no run
+  // active its frame plays outside any run and counts in no FRAME_STATUS.
+  assign run_start     = notice_take && !run_active_r && !stop_r;
+
   always_comb begin
     run_active_nxt     = run_active_r;
     stop_pending_nxt   = stop_pending_r;
@@ -322,12 +327,14 @@ module fw_sched
     frames_done_nxt    = frames_done_r;
     frames_started_nxt = frames_started_r;
 
-    // Run start
+    // Run start. A frame outside any run is numbered 0 too.
     if (notice_take && !run_active_r) begin
-      run_active_nxt     = 1'b1;
-      stop_pending_nxt   = 1'b0;
-      frames_done_nxt    = '0;
       frames_started_nxt = '0;
+    end
+    if (run_start) begin
+      run_active_nxt   = 1'b1;
+      stop_pending_nxt = 1'b0;
+      frames_done_nxt  = '0;
     end
 
     if (frame_starting) begin
@@ -335,14 +342,14 @@ module fw_sched
     end
 
     // Frame end, STOP
-    if (frame_ending) begin
+    if (frame_ending && run_active_r) begin
       frames_done_nxt = frames_done_r + 1'b1;
       if (last_frame || stop_pending_r || stop_r) begin
         run_active_nxt   = 1'b0;
         stop_pending_nxt = 1'b0;
         run_end_nxt      = 1'b1;
       end
-    end else if (stop_r && (run_active_r || notice_take)) begin
+    end else if (stop_r && run_active_r) begin
       if ((frame_busy_r && !frame_end_r) || notice_take) begin
         stop_pending_nxt = 1'b1;
       end else begin
