@@ -56,6 +56,8 @@ module fw_sched
   localparam int EVENT_DEPTH = 4;
   localparam int EVENT_LEVEL_W = $clog2(EVENT_DEPTH + 1);
   localparam int FT_AHEAD = 2;
+  localparam int COUNT_PART_W = 4;
+  localparam int COUNT_PARTS = COUNT_W / COUNT_PART_W;
 
   // ==========================================================================
   // Declarations
@@ -70,6 +72,7 @@ module fw_sched
   logic                            period_req;
   logic                            period_arm;
   logic                            period_disarm;
+  logic                            period_stop;
   logic                            more_frames;
 
   logic        [         FT_W-1:0] ft_r;
@@ -95,6 +98,13 @@ module fw_sched
   logic        [      COUNT_W-1:0] frame_count_m1_r;
   logic                            last_frame;
   logic                            run_start;
+  logic                            run_live;
+  logic                            count_end;
+  logic        [  COUNT_PARTS-1:0] count_above_r;
+  logic        [  COUNT_PARTS-1:0] count_equal_r;
+  logic        [  COUNT_PARTS-1:0] count_set_r;
+  logic                            count_at_or_above;
+  logic                            count_reached;
 
   logic                            frame_busy_r;
   logic                            frame_active_r;
@@ -165,15 +175,18 @@ module fw_sched
     end
   end
 
+  // Every earlier frame of a run has ended when the next one starts, so the
+  // compare of the frames ended stands for the frames started here.
   assign more_frames   = requester && (i_cfg.frame.frame_period != '0) &&
                          ((i_cfg.frame.frame_count == '0) ||
-                          (frames_started_r != frame_count_m1_r));
+                          !((frames_started_r == frame_count_m1_r) || count_reached));
   assign period_arm = frame_starting && more_frames;
+  assign period_stop = run_active_r && count_reached;
 
   // STOP and ABORT disarm the timer in their command cycle, because its
   // request is registered a cycle ahead and would still go out in the next.
   assign period_disarm = !run_active_r || stop_pending_r || stop_r || flush_r || i_cmd_stop ||
-                         i_cmd_abort || (frame_starting && !more_frames);
+                         i_cmd_abort || period_stop || (frame_starting && !more_frames);
 
   fw_sched_period u_period (
     .i_clk       (i_clk),
@@ -186,10 +199,11 @@ module fw_sched
     .o_remaining (o_period_remaining)
   );
 
-  // A flush ends the run, so the timer's request of the flush cycle is dropped
+  // The timer's request is dropped in a cycle in which a flush or a lowered
+  // FRAME_COUNT ends the run.
   assign o_start_req = requester && ((i_cmd_start && i_cfg.frame.src_sw) ||
                                      (trigger_req_r && i_cfg.frame.src_trig) ||
-                                     (period_req && !flush_r));
+                                     (period_req && !flush_r && !period_stop));
 
   // ==========================================================================
   // Frame timer
@@ -314,14 +328,49 @@ module fw_sched
   // Run state
   // ==========================================================================
 
-  assign last_frame    = (i_cfg.frame.frame_count != '0) && (frames_done_r == frame_count_m1_r);
+  // FRAME_COUNT reached. The frames ended are compared with the FRAME_COUNT
+  // of the next cycle in 4-bit parts, which are joined one cycle later. This
+  // keeps the compare off the swap path and still gives the count of the new
+  // copy in the cycle after a swap.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_above_r <= '0;
+      count_equal_r <= '0;
+      count_set_r   <= '0;
+    end else begin
+      for (int p = 0; p < COUNT_PARTS; p++) begin
+        count_above_r[p] <= frames_done_r[p*COUNT_PART_W+:COUNT_PART_W] >
+                            i_cfg_next.frame.frame_count[p*COUNT_PART_W+:COUNT_PART_W];
+        count_equal_r[p] <= frames_done_r[p*COUNT_PART_W+:COUNT_PART_W] ==
+                            i_cfg_next.frame.frame_count[p*COUNT_PART_W+:COUNT_PART_W];
+        count_set_r[p] <= i_cfg_next.frame.frame_count[p*COUNT_PART_W+:COUNT_PART_W] != '0;
+      end
+    end
+  end
+
+  always_comb begin
+    count_at_or_above = 1'b1;
+    for (int p = 0; p < COUNT_PARTS; p++) begin
+      count_at_or_above = count_above_r[p] || (count_equal_r[p] && count_at_or_above);
+    end
+  end
+
+  assign count_reached = (count_set_r != '0) && count_at_or_above;
+  assign last_frame    = (i_cfg.frame.frame_count != '0) &&
+                         ((frames_done_r == frame_count_m1_r) || count_reached);
+
+  // A swap between frames that lowers FRAME_COUNT to the frames ended ends
+  // the run in the next cycle. A frame accepted in the swap cycle is the
+  // last of its run instead.
+  assign count_end = run_active_r && !frame_busy_r && !i_fs_notice && count_reached;
+  assign run_live = run_active_r && !count_end;
 
   // A notice that meets STOP belongs to the run that STOP ends. With no run
   // active its frame plays outside any run and counts in no FRAME_STATUS.
-  assign run_start     = notice_take && !run_active_r && !stop_r;
+  assign run_start = notice_take && !run_active_r && !stop_r;
 
   always_comb begin
-    run_active_nxt     = run_active_r;
+    run_active_nxt     = run_live;
     stop_pending_nxt   = stop_pending_r;
     run_end_nxt        = 1'b0;
     frames_done_nxt    = frames_done_r;
@@ -349,7 +398,7 @@ module fw_sched
         stop_pending_nxt = 1'b0;
         run_end_nxt      = 1'b1;
       end
-    end else if (stop_r && run_active_r) begin
+    end else if (stop_r && run_live) begin
       if ((frame_busy_r && !frame_end_r) || notice_take) begin
         stop_pending_nxt = 1'b1;
       end else begin
@@ -363,7 +412,7 @@ module fw_sched
     if (flush_r) begin
       run_active_nxt   = 1'b0;
       stop_pending_nxt = 1'b0;
-      run_end_nxt      = run_active_r;
+      run_end_nxt      = run_live;
     end
   end
 
@@ -385,10 +434,10 @@ module fw_sched
     end
   end
 
-  assign o_run_active           = run_active_r;
-  assign o_run_end              = run_end_r;
+  assign o_run_active           = run_live;
+  assign o_run_end              = run_end_r || count_end;
 
-  assign o_status.run_active    = run_active_r;
+  assign o_status.run_active    = run_live;
   assign o_status.frame_pending = (frame_busy_r && !frame_active_r) || i_fs_notice;
   assign o_status.frame_active  = frame_active_r;
   assign o_status.stop_pending  = stop_pending_r;
@@ -509,6 +558,9 @@ module fw_sched
   logic                   ft_loaded;
   logic                   ft_free_run;
   logic                   ft_stepped;
+  logic                   count_used;
+  logic                   count_true;
+  logic                   timer_off;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || notice_r || flush_r) begin
@@ -538,6 +590,9 @@ module fw_sched
   assign ft_loaded   = (o_ft == FT_W'(1) - fs_lead_prev_q);
   assign ft_free_run = rst_n_prev_q && !i_fs_notice;
   assign ft_stepped  = (o_ft == ft_prev_q + 1'b1);
+  assign count_used  = frame_starting || frame_ending || count_end;
+  assign count_true  = |i_cfg.frame.frame_count && (frames_done_r >= i_cfg.frame.frame_count);
+  assign timer_off   = i_cmd_stop || i_cmd_abort || period_stop;
 
   a_desc_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_stall |=> desc_held)
@@ -605,6 +660,18 @@ module fw_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tbl_rd |-> int'(o_tbl_addr) < TABLE_DEPTH)
   else $error("fw_sched: table address %0d outside the table", o_tbl_addr);
+
+  a_count_reached :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_used |-> count_reached == count_true)
+  else $error("fw_sched: split FRAME_COUNT compare out of step");
+
+  a_stop_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_pending_r |-> run_active_r)
+  else $error("fw_sched: STOP pending outside a run");
+
+  a_timer_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) timer_off |=> !period_req)
+  else $error("fw_sched: period request after STOP, ABORT or the last frame");
 
   a_event_pulses :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
