@@ -416,7 +416,10 @@ COMMIT_BUSY stays set through the swap cycle, so a write whose first access
 cycle is the swap cycle is still refused, and it is clear from the next
 cycle. The CFG_APPLIED event occurs in the swap cycle.
 Cascade, power and time-base settings take effect at the swap too, so a
-commit made while no frame runs applies at once.
+commit made while no frame runs applies at once. On a slave the FS is
+accepted in cycle v + 3, in which the device acts on it (9.3), so a swap in
+v + 3 plays the new configuration and a swap pending from v + 4 waits for the
+end of the frame.
 
 5.4 Chirp Table Banks
 ---------------------
@@ -454,14 +457,20 @@ and running from FT = 0 until its end at FT = FE (6.4), inclusive.
 A request in the cycle after FE is accepted.
 
 A run starts with a request accepted while no run is active, and is active
-until FRAME_COUNT frames of it have ended (FRAME_COUNT = 0 never ends it),
-or it is ended by STOP or ABORT. RUN_ACTIVE rises two cycles after the first
+until at least FRAME_COUNT frames of it have ended (FRAME_COUNT = 0 never ends
+it), or it is ended by STOP or ABORT. A swap between the frames of an active
+run that sets FRAME_COUNT (not 0) at or below the number of its frames that
+have ended ends the run in the cycle after the swap. A request accepted in the
+swap cycle belongs to the run and plays the new configuration as its last
+frame. RUN_ACTIVE rises two cycles after the first
 request is accepted and reads 0 from the FT = FE cycle of the run's last
 frame. FRAME_STATUS counts a frame from its FT = FE cycle, holds its value
 after the run and returns to 0 in the cycle in which RUN_ACTIVE rises.
 RUN_END is raised when a run ends: at FT = FE of its last frame together with
-FRAME_END, and two cycles after the command cycle for ABORT and for a STOP
-that finds no frame running or pending.
+FRAME_END, in the cycle after a swap that ends it, and two cycles after the
+command cycle for ABORT and for a STOP that finds no frame running or pending.
+A frame that plays outside any run (6.6) changes neither RUN_ACTIVE nor
+FRAME_STATUS and raises no RUN_END.
 
 6.2 Frame-Start Latency
 -----------------------
@@ -524,7 +533,9 @@ PT = 4 x FRAME_PERIOD - (32 + FS_LATENCY), so that frames start exactly
 still running, PT keeps counting modulo 4 x FRAME_PERIOD and requests again
 one period later. Only a single device or the master has a period timer. The
 period timer stops when the run ends, when FRAME_COUNT frames of the run have
-reached FT = 0, or when STOP is given. A frame started by software or the
+reached FT = 0, or when STOP or ABORT is given. It issues no request after the
+command cycle, and a request that it issues in the command cycle belongs to
+the run that the command ends (6.6). A frame started by software or the
 trigger during a periodic run restarts PT at its FT = 0. The period timer runs
 only if FRAME_PERIOD was not zero at FT = 0 of the run's last frame. After a
 swap between frames the request already scheduled keeps its cycle, and later
@@ -538,9 +549,11 @@ neither exists. ABORT ends the run at once. Both take effect one cycle after
 the command cycle. A frame-start request accepted in the command cycle belongs
 to the run that STOP or ABORT ends, so START and STOP in one write play one
 frame and end the run, and START and ABORT in one write play nothing. Such a
-request starts no run: RUN_ACTIVE stays low, FRAME_STATUS keeps its value and
-RUN_END is raised only if a run was already active. A request accepted in the
-cycle after the command cycle starts a new run. A pending frame is cancelled
+request starts no run, so its frame plays outside any run: RUN_ACTIVE stays
+low, FRAME_STATUS keeps its value and RUN_END is raised only if a run was
+already active. A request accepted in the cycle after the command cycle starts
+a new run. On a slave an FS counts as a request of the cycle in which the
+device acts on it (9.3). A pending frame is cancelled
 and a running frame stops: from the second cycle after the command cycle
 ``o_tx_en``, ``o_rx_en``, ``o_adc_win`` and ``o_adc_sample`` are low,
 ``o_fcw_valid`` stays low and ``o_fcw`` holds its value. In the cycle after
@@ -556,7 +569,9 @@ then stops it as a running frame. An ABORT whose command cycle is at
 FT = FE - 1 lets the frame end normally at FE, with FRAME_END, FRAME_STATUS,
 RUN_END and the rounds of AUTO_ROUND. On a master an FS symbol already
 scheduled for launch is still sent, so in a chain ABORT is given to every
-device.
+device. The one exception is an FS for which ``o_dn_level`` has not risen by
+cycle a + 3, where a is the cycle in which a later request is accepted. The
+FS of that request then takes its place.
 
 7 Ramp Synthesizer
 ==================
@@ -656,11 +671,13 @@ Every output is gated by its domain's settled state (8.5): TX for
 ``o_adc_sample``. An output rises at its time only if its domain is settled
 in the cycle before; otherwise it stays low for the whole window of that chirp
 and one late event is counted at the rise time (one per chirp and domain, and
-for TX only when the chirp enables a transmitter). An output is forced low
-from the cycle after its domain stops being settled and stays low until the
-end of that chirp's window. Only a suppressed rise counts a late event. The PLL is checked at FT = S(n): if it is not
-settled in the cycle before, a late event with cause PLL is counted, and the
-ramp still runs. No transmitter is ever enabled while its domain is not
+for TX only when the chirp enables a transmitter). An output is low in every
+cycle in which its domain is not settled (PWR_STATUS.SETTLED of that cycle is
+0), its rise cycle included, and stays low from then until the end of that
+chirp's window. Only a rise suppressed because the domain was not settled in
+the cycle before counts a late event. The PLL is checked at FT = S(n): if it
+is not settled in the cycle before, a late event with cause PLL is counted,
+and the ramp still runs. No transmitter is ever enabled while its domain is not
 settled.
 
 8.4 Late Events
@@ -902,8 +919,9 @@ the echo wire. The wires of one hop are listed in the following table.
 
 CSYNC_CFG.ROLE selects what a device does on the link, as listed in the
 following table. A device with CSYNC_CFG.LAST set has no downstream device.
-It never drives ``o_dn_level`` (the output stays low), forwards no symbol,
-launches no probe and keeps DELAY_VALID low. The commit check (rule 7)
+Apart from the rest of a round that started with LAST clear (9.4), it never
+drives ``o_dn_level`` (the output stays low), forwards no symbol, launches no
+probe and keeps DELAY_VALID low. The commit check (rule 7)
 requires POSITION 0 on a single device and on the master, and 1 to
 MAX_DEV - 1 on a slave.
 
@@ -1051,9 +1069,15 @@ each hop in both directions. The master starts ROUNDS rounds back to back on
 CTRL.ROUND and, with AUTO_ROUND set, after every frame end (FT = FE). A
 request for rounds made while a frame is pending or running, or while rounds
 run, is held and acted on in the first cycle s in which no frame is pending or
-running, no frame-start request is accepted and no round runs. A request held
-over the last round of the master is therefore acted on in its round-end
-cycle, s = g_R + 2112. ROUNDS = 0 starts no round. Round i (from 0) of the
+running, no frame-start request is accepted, no round runs and no FS launch is
+scheduled or on the down wire. A request held over the last round of the
+master is therefore acted on in its round-end cycle, s = g_R + 2112. After
+the FS of a request accepted in cycle r, s is no earlier than the first cycle
+in which ``o_dn_level`` is low again, r + 68 + floor((8 - D) / 1024), so the
+ROUND rises at least 56 cycles after the FS falls. The rounds of a request
+keep the ROLE, LAST and ROUNDS that the active copy held in cycle s, and a
+round on a slave those of cycle v + 3 of its ROUND, so a swap while rounds
+run changes none of them. ROUNDS = 0 starts no round. Round i (from 0) of the
 master has the reference instant R0(i) = s + 32 + 2176 x i. A slave starts a
 round when it decodes a ROUND while no round runs and no frame is pending or
 running on it. Its reference instant g_R is the ROUND's arrival snapped to the
@@ -1340,7 +1364,8 @@ and the start of chirp 0 fall in one cycle. With both enables set, the frame
 start entry is written in that cycle and the chirp entry one cycle later,
 with the time of the frame-start cycle, and its full check is made in the
 later cycle. With TS_CHIRP_EN alone, the chirp 0 entry is written in the
-frame-start cycle. FRAME is 0 for the first frame of a run. A pop in the cycle
+frame-start cycle. FRAME is 0 for the first frame of a run and for a frame
+that plays outside any run (6.6). A pop in the cycle
 of a push into a full FIFO frees the slot, and the push is kept. A pop of an
 empty FIFO in the cycle of a push removes nothing and does not count as a pop
 for TS_LEVEL. A timestamp that finds the FIFO full is dropped, the overflow
