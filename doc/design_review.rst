@@ -10,7 +10,8 @@ cases through it: operations that meet on the same state, full queues,
 errors and resets in mid-operation, and a recomputation of its budgets. A
 second pass over the plan added cases R-10 to R-15. A review of the code before
 release 1.0 added cases C-1 to C-4, and a chain test that failed in the
-Verilator build alone added C-5. The plan of the calibration engine was
+Verilator build alone added C-5. A later check of the block at its ports
+against the specification added C-6 to C-15. The plan of the calibration engine was
 reviewed in the same way (CR-1 to CR-5, section 2), as was the plan of the
 interference mitigation block (IR-1 to IR-5, section 3) and its later change
 to a bridged mask (GR-1 to GR-5, section 4). Each finding is listed in
@@ -92,6 +93,34 @@ regression lists (bench, test).
          in one copy, shared by the four devices' concurrent            and reset raised at a falling edge, away from
          configurations, which then wake on another device's            the sampling edge
          clock and take a stale result
+   C-6   A request accepted in the swap cycle plays the new    High     Every value captured at acceptance is taken    top swap_request_cycle, chain
+         profiles but starts with the old FS_LATENCY, and a             from the active copy of the next cycle, and a  chain_swap_fs
+         slave's swap in v + 4 changes a frame that is already          slave's accepted FS blocks the swap from v + 4
+         pending
+   C-7   START and STOP in one write on an idle block start a  Medium   A notice that meets the STOP of its own write  top start_stop_idle
+         run that shows RUN_ACTIVE, STOP_PENDING and RUN_END            plays its frame outside any run
+   C-8   A transmitter, LNA or ADC output stays high in the    High     The gate uses the settled state of the         top pwr_ack_drop
+         first cycle in which its domain is not settled                 output's own cycle, formed from the first
+                                                                        acknowledge synchronizer stage
+   C-9   Assertions that compare with the previous cycle fire  Medium   Those checks skip the first cycle after a      top reset_short
+         after a reset of exactly one cycle                             reset
+   C-10  A run whose FRAME_COUNT is lowered between its frames High     Frame counts are compared at or above, and a   top count_lowered
+         never ends, and its period timer keeps requesting              swap that sets FRAME_COUNT at or below the
+                                                                        frames ended ends the run
+   C-11  STOP or ABORT one cycle before the period timer's     High     The timer is disarmed by the command pulse     top stop_before_period
+         request lets that request start a new periodic run             itself
+   C-12  A swap that clears LAST during a master's round       High     A round keeps the settings that it started     chain chain_swap_last
+         commits a delay from no probes                                 with, and a downstream side fails unless all
+                                                                        64 probes were launched
+   C-13  An FS requested in a round's end cycle or the cycle   High     The launch offsets follow the committed        chain chain_round_end_fs
+         after is launched with the previous PHI and D                  estimates, and the FS launch is formed after
+                                                                        acceptance
+   C-14  A held round started after ABORT launches its ROUND   High     A held round waits until no FS launch is       chain chain_abort_round
+         into the FS that ABORT leaves scheduled, and the two           scheduled or on the down wire
+         pulses merge on the wire
+   C-15  A frame-start request in the cycle after an ABORT     Medium   The request is accepted in the flush cycle,    top abort_then_trigger, chain
+         that found a frame is dropped as an overrun                    and its FS takes the place of the aborted      chain_abort_fs
+                                                                        frame's FS if that has not yet risen
    ===== ===================================================== ======== ============================================== ===============================
 
 2 Calibration Engine
