@@ -93,9 +93,26 @@ transmitter, receiver and ADC edge, interrupt and register read. The tests of
                         pending
    abort_request_cycle  ABORT in the command cycles r - 1 and r of a trigger
                         request r
+   pwr_ack_drop         Each acknowledge pin dropped for 1 to 37 cycles in the
+                        middle of a chirp, outputs low in every cycle in which
+                        their domain is not settled
+   reset_short          Resets of one, two and three cycles in ramps, commits,
+                        the mirror, the clear, wakes, rounds, deep idle and at
+                        FT = 0, an access in the first cycle after each
+   swap_request_cycle   A request three cycles before to three after the swap,
+                        FS_LATENCY and power settings of the new copy
+   start_stop_idle      START and STOP in one write on an idle block and within
+                        a run
+   count_lowered        Swaps that lower FRAME_COUNT between frames, to the frames
+                        ended and above them, with and without a period
+   stop_before_period   STOP and ABORT in the command cycles r - 4 to r + 3 of
+                        the period timer's request r
+   abort_then_trigger   A trigger request one to three cycles after an ABORT,
+                        with a frame pending or running, after START and ABORT
+                        in one write, and with a swap pending
    ==================== ============================================================
 
-The tests are kept in four groups, one a file, and each file has its own
+The tests are kept in five groups, one a file, and each file has its own
 dispatch task ``run_test_<group>``. The groups are listed in the following
 table.
 
@@ -108,9 +125,10 @@ table.
    pwr      ``dv/tb/fw_tb_tests_pwr.svh``   ``FW_TB_GROUP_PWR``
    time     ``dv/tb/fw_tb_tests_time.svh``  ``FW_TB_GROUP_TIME``
    cover    ``dv/tb/fw_tb_tests_cover.svh`` ``FW_TB_GROUP_COVER``
+   run      ``dv/tb/fw_tb_tests_run.svh``   ``FW_TB_GROUP_RUN``
    ======== =============================== =========================
 
-A build that defines none of the four holds every group, as the simulator
+A build that defines none of the five holds every group, as the simulator
 regression does. The coverage build defines one group at a time, because
 Verilator turns the whole test sequence into one coroutine and the C++
 compiler's time grows much faster than its size. A test is added to a group
@@ -200,6 +218,16 @@ every device's frame start lands within 250 ps of the master's. The tests of
    chain_top4           Four large builds chained at the top level, with traffic
    chain_time           Time base alignment across the chain
    chain_deep_idle      Deep idle and wake on every device of a chain
+   chain_swap_fs        A slave's swap in v + 2 to v + 5 around the FS it acts on
+                        in v + 3, strobe cycle and configuration played
+   chain_swap_last      LAST changed by a swap during a master's round, both ways
+   chain_round_end_fs   A frame-start request in a round's end cycle and the
+                        cycles after it, and a slave that acts on an FS in its
+                        round-end cycle, launched with the new estimates
+   chain_abort_round    ROUND and ABORT one to four cycles after a frame-start
+                        request, the FS and the held round well formed on the
+                        down wire
+   chain_abort_fs       An FS reaching a slave in the cycles after its own ABORT
    ==================== ============================================================
 
 ``make sweep``, outside CI, runs 100 seeds each of chain8_asym,
@@ -1189,6 +1217,8 @@ listed in the following table.
    top        random               large  68
    top        random               small  69
    top        deep_idle            large  70
+   top        reset_short          large  73
+   top        reset_short          small  74
    csync      csync_estimate       large  11, 12
    csync      csync_estimate       small  13
    csync      csync_master         large  14
@@ -1243,7 +1273,7 @@ whatever the macro model or the flops held before.
 6.3 Results
 -----------
 
-All 39 random runs pass in the regression, as do the two runs of
+All 41 random runs pass in the regression, as do the two runs of
 chain_reset_mid from X. They add about 125 s of simulation, about one minute
 of ``make test`` on two parallel jobs. Before the lists were chosen, every
 line of the six lists was also run once from a random start with its own seed
