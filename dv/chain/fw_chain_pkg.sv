@@ -108,6 +108,10 @@ package fw_chain_pkg;
     input int position,
     input int phi
   );
+  import "DPI-C" function int fw_chain_fs_kept(
+    input longint first_rise,
+    input longint request
+  );
   import "DPI-C" function void fw_chain_up_begin(input longint round_rise);
   import "DPI-C" function void fw_chain_up_pulse(
     input longint rise,

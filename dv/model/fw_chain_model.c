@@ -280,6 +280,14 @@ int64_t fw_chain_strobe_cycle(int64_t grid, int latency, int position, int phi)
   return grid + latency - 32 * (int64_t)position + fw_chain_phi_carry(phi);
 }
 
+/* A master's FS for a frame cancelled by ABORT is still sent when a new
+   request is accepted in cycle request, unless the down wire has not risen
+   for it by request + 3. Then the new request's FS goes out instead. */
+int fw_chain_fs_kept(int64_t first_rise, int64_t request)
+{
+  return first_rise <= request + 3;
+}
+
 /* ========================================================================== */
 /* Round estimates                                                             */
 /* ========================================================================== */

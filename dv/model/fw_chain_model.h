@@ -59,6 +59,7 @@ int64_t fw_chain_snap(int64_t reading, int phi);
 int     fw_chain_phi_code(int phi);
 int     fw_chain_phi_carry(int phi);
 int64_t fw_chain_strobe_cycle(int64_t grid, int latency, int position, int phi);
+int     fw_chain_fs_kept(int64_t first_rise, int64_t request);
 
 /* Round estimates */
 void    fw_chain_up_begin(int64_t round_rise);
