@@ -465,7 +465,8 @@ module tb_chain
         devices        = 4;
         reset_mid_test = 1'b1;
       end
-      "chain_swap_fs", "chain_swap_last", "chain_abort_round", "chain_abort_fs": begin
+      "chain_swap_fs", "chain_swap_last", "chain_abort_round", "chain_abort_fs",
+          "chain_abort_restart": begin
         devices  = 2;
         directed = 1'b1;
       end
@@ -1942,6 +1943,275 @@ module tb_chain
   endtask
 
   // ==========================================================================
+  // New request on the master after ABORT
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam int WRITE_GAP    = 8;
+  localparam int FRAME_CYCLES = TICK_CYCLES * 17;
+  // verilog_format: on
+
+  // Cycles from a master request to the rise of its FS on the down wire
+  function automatic int fs_lead();
+    return launch_cycle(fw_chain_launch_q(FS_GUARD + HOP_CYCLES, 0, delay_read[0], 0, LAUNCH_RHO));
+  endfunction
+
+  // The master accepts a request in r, is given ABORT in x = r + abort_after
+  // and accepts a new request in a = x + request_after (none for 0). APB
+  // writes cannot land a cycle apart, so the request next to the ABORT comes
+  // from the trigger. The slave is given ABORT once it has acted on an FS of
+  // the aborted frame (in that very cycle when early), and when late in the
+  // cycle before it acts on the new FS, or at FT = -2 of the aborted frame
+  // without one. With no FS to drop, the early slave ABORT falls in the
+  // master's ABORT cycle.
+  task automatic restart_case(int abort_after, int request_after, bit slave_late);
+    longint                first_request;
+    longint                abort_edge;
+    longint                second_request;
+    longint                slave_abort;
+    longint                first_rise;
+    longint                first_acted;
+    longint                first_strobe;
+    longint                second_acted;
+    longint                second_strobe;
+    longint                launch_q       [$];
+    longint                arrival_reading[$];
+    longint                arrival_fall   [$];
+    longint                gap;
+    bit                    restart;
+    bit                    kept;
+    bit                    first_trigger;
+    bit                    second_trigger;
+    int                    code;
+    int                    first_launch;
+    int                    first_arrival;
+    int                    master_starts;
+    int                    slave_starts;
+    int                    launches;
+    int                    arrivals;
+    int                    symbol;
+    up_pulse_t             arrival;
+    dn_pulse_t             pulse;
+    string                 what;
+
+    read_estimates();
+    clear_events();
+    restart        = request_after > 0;
+    first_trigger  = abort_after < WRITE_GAP;
+    second_trigger = restart && request_after < WRITE_GAP;
+    if (first_trigger && second_trigger) begin
+      fail($sformatf("ABORT in r + %0d and request in x + %0d need two triggers", abort_after,
+                     request_after));
+    end
+    first_launch   = dn_pulses[0].size();
+    first_arrival  = up_pulses[1].size();
+    master_starts  = u_link.fs_edges[0].size();
+    slave_starts   = u_link.fs_edges[1].size();
+    first_request  = cycle_now(0) + 24;
+    abort_edge     = first_request + abort_after;
+    second_request = abort_edge + request_after;
+    code           = fw_chain_phi_code(phi_read[1]);
+
+    // Planned launches and arrivals
+    plan_fs(first_request);
+    first_rise   = launch_cycle(planned_q[0]);
+    first_acted  = planned_fall[1] + 3;
+    first_strobe = fw_chain_strobe_cycle(planned_grid[1], fs_latency, 1, phi_read[1]);
+    kept         = !restart || fw_chain_fs_kept(first_rise, second_request) != 0;
+    if (kept) begin
+      launch_q.push_back(planned_q[0]);
+      arrival_reading.push_back(planned_reading[1]);
+      arrival_fall.push_back(planned_fall[1]);
+    end
+    second_acted  = 0;
+    second_strobe = 0;
+    if (restart) begin
+      plan_fs(second_request);
+      second_acted  = planned_fall[1] + 3;
+      second_strobe = fw_chain_strobe_cycle(planned_grid[1], fs_latency, 1, phi_read[1]);
+      launch_q.push_back(planned_q[0]);
+      arrival_reading.push_back(planned_reading[1]);
+      arrival_fall.push_back(planned_fall[1]);
+    end
+
+    // Slave ABORT
+    if (kept && !slave_late) slave_abort = first_acted;
+    else if (kept) slave_abort = restart ? second_acted - 1 : first_strobe - 2;
+    else if (slave_late) slave_abort = second_acted - 1;
+    else slave_abort = u_link.edge_at(1, u_link.edge_time(0, abort_edge));
+    if (kept && slave_abort > first_strobe - 2) slave_abort = first_strobe - 2;
+    if ((kept && slave_abort < first_acted) || (restart && slave_abort >= second_acted)) begin
+      fail($sformatf("slave ABORT in cycle %0d cannot drop the first FS and take the second",
+                     slave_abort));
+    end
+
+    what = restart ? $sformatf("ABORT in r + %0d, request in x + %0d", abort_after, request_after) :
+        $sformatf("ABORT in r + %0d alone", abort_after);
+    $display("%s: r %0d (%s), x %0d, a %0d (%s)", what, first_request,
+             first_trigger ? "trigger" : "START", abort_edge, second_request,
+             restart ? (second_trigger ? "trigger" : "START") : "none");
+    if (kept) begin
+      $display("first FS rises in %0d, slave acts on it in %0d, slave ABORT in %0d (%s)",
+               first_rise, first_acted, slave_abort, slave_late ? "late" : "early");
+    end else begin
+      $display("first FS dropped, planned for cycle %0d, slave ABORT in %0d (%s)", first_rise,
+               slave_abort, slave_late ? "late" : "early");
+    end
+
+    // Stimulus on both devices
+    fork
+      begin
+        if (first_trigger) pulse_trigger(0, first_request - 3);
+        if (second_trigger) pulse_trigger(0, second_request - 3);
+      end
+      begin
+        logic [APB_DATA_W-1:0] status;
+        if (!first_trigger) write_at(0, REG_CTRL, 32'h1 << CTRL_START, first_request);
+        write_at(0, REG_CTRL, 32'h1 << CTRL_ABORT, abort_edge);
+        if (restart && !second_trigger) begin
+          write_at(0, REG_CTRL, 32'h1 << CTRL_START, second_request);
+        end
+        if (restart) begin
+          read_at(0, REG_STATUS, second_request + 6, status);
+          if (status[2:0] != 3'b011) begin
+            note_error($sformatf("device 0: STATUS 0x%02h after the request of the %s", status[7:0],
+                                 what));
+          end
+        end
+      end
+      begin
+        logic [APB_DATA_W-1:0] status;
+        write_at(1, REG_CTRL, 32'h1 << CTRL_ABORT, slave_abort);
+        if (kept && slave_abort == first_acted && (!restart || second_acted > slave_abort + 16))
+        begin
+          read_at(1, REG_STATUS, slave_abort + 6, status);
+          if (status[2:0] != 3'b000) begin
+            note_error($sformatf("device 1: STATUS 0x%02h after an FS in its ABORT cycle, %s",
+                                 status[7:0], what));
+          end
+        end else if (restart && slave_abort + 1 == second_acted) begin
+          read_at(1, REG_STATUS, slave_abort + 6, status);
+          if (status[2:0] != 3'b011) begin
+            note_error($sformatf("device 1: STATUS 0x%02h after an FS in x + 1, %s", status[7:0],
+                                 what));
+          end
+        end
+      end
+    join
+
+    wait_cycle(0, (restart ? second_request : first_request) + FS_GUARD + fs_latency +
+               FRAME_CYCLES + 64);
+    for (int device = 0; device < devices; device++) begin
+      poll_clear(device, REG_STATUS, 32'h7, "frame activity");
+    end
+
+    // Master's down wire
+    launches = dn_pulses[0].size() - first_launch;
+    for (int index = first_launch; index < dn_pulses[0].size(); index++) begin
+      $display("device 0: pulse %0d from cycle %0d, %0d cycles, code %0d", index - first_launch,
+               dn_pulses[0][index].rise, dn_pulses[0][index].fall - dn_pulses[0][index].rise,
+               dn_pulses[0][index].code);
+    end
+    if (launches != launch_q.size()) begin
+      note_error($sformatf("device 0: %0d FS launches after the %s, expected %0d", launches, what,
+                           launch_q.size()));
+    end else begin
+      foreach (launch_q[index]) begin
+        check_launch(0, first_launch + index, FS_WIDTH, launch_q[index],
+                     $sformatf("FS %0d of the %s", index, what));
+      end
+    end
+    for (int index = first_launch + 1; index < dn_pulses[0].size(); index++) begin
+      pulse = dn_pulses[0][index-1];
+      gap   = launch_value(dn_pulses[0][index]) - (64 * (pulse.fall + PHY_TX_LAT) + pulse.code);
+      if (gap <= 0) begin
+        note_error($sformatf("device 0: pulse from cycle %0d touches the one before, %s",
+                             dn_pulses[0][index].rise, what));
+      end
+    end
+
+    // Slave's upstream wire
+    arrivals = up_pulses[1].size() - first_arrival;
+    if (arrivals != arrival_fall.size()) begin
+      note_error($sformatf("device 1: %0d pulses after the %s, expected %0d FS", arrivals, what,
+                           arrival_fall.size()));
+    end
+    for (int index = 0; index < arrivals; index++) begin
+      arrival = up_pulses[1][first_arrival+index];
+      symbol  = fw_chain_symbol(arrival.fall_reading - arrival.rise_reading);
+      if (symbol != SYM_FS) begin
+        note_error($sformatf("device 1: pulse %0d of the %s is symbol %0d, width %0d", index, what,
+                             symbol, arrival.fall_reading - arrival.rise_reading));
+      end
+      if (index < arrival_fall.size() &&
+          (arrival.fall_cycle != arrival_fall[index] ||
+           arrival.rise_reading != arrival_reading[index])) begin
+        note_error($sformatf(
+                   "device 1: FS %0d of the %s fell in cycle %0d reading %0d, planned %0d reading %0d",
+                   index, what, arrival.fall_cycle, arrival.rise_reading, arrival_fall[index],
+                   arrival_reading[index]));
+      end
+    end
+
+    // Frame starts
+    if (u_link.fs_edges[0].size() != master_starts + int'(restart) ||
+        u_link.fs_edges[1].size() != slave_starts + int'(restart)) begin
+      note_error($sformatf("%0d master and %0d slave frame starts after the %s",
+                           u_link.fs_edges[0].size() - master_starts,
+                           u_link.fs_edges[1].size() - slave_starts, what));
+    end else if (restart) begin
+      for (int device = 0; device < devices; device++) starts_expected[device]++;
+      check_frame(master_starts, second_request + FS_GUARD + fs_latency);
+      check_strobe(1, slave_starts, second_strobe, code, {"frame of the ", what});
+    end
+
+    // Status and counts
+    for (int device = 0; device < devices; device++) begin
+      expect_register(device, REG_OVERRUN_COUNT, '1, 32'h0, {"OVERRUN_COUNT after the ", what});
+      expect_register(device, REG_IRQ_RAW,
+                      (32'h1 << IRQ_TRIG_OVERRUN) | (32'h1 << IRQ_CSYNC_ERROR), 32'h0,
+                      {"IRQ_RAW after the ", what});
+      if (restart) begin
+        expect_register(device, REG_FRAME_STATUS, '1, 32'h1, {"FRAME_STATUS after the ", what});
+      end
+      expect_error_count(device, {"after the ", what});
+    end
+  endtask
+
+  task automatic run_abort_restart();
+    int lead;
+    int boundary;
+    run_rounds();
+    reg_write(0, REG_FRAME_CFG, 32'h3);
+    commit(0);
+    read_estimates();
+    lead     = fs_lead();
+    boundary = lead - 3;
+    $display("master FS rises %0d cycles after its request, kept for a request from r + %0d", lead,
+             boundary);
+
+    // Far ahead of the launch
+    restart_case(1, WRITE_GAP, 1'b0);
+    restart_case(WRITE_GAP, 1, 1'b1);
+
+    // Around the kept limit
+    for (int step = -3; step <= 3; step++) begin
+      restart_case(boundary + step - 1, 1, (step & 1) != 0);
+    end
+    restart_case(WRITE_GAP, boundary - 1 - WRITE_GAP, 1'b1);
+    restart_case(WRITE_GAP, boundary - WRITE_GAP, 1'b0);
+
+    // ABORT during and after the first FS
+    restart_case(lead + 2, 1, 1'b1);
+    restart_case(lead + 8, 1, 1'b0);
+    restart_case(lead + 8, WRITE_GAP + rng.range(0, 16), 1'b1);
+
+    // ABORT without a new request
+    restart_case(WRITE_GAP, 0, 1'b0);
+    restart_case(WRITE_GAP, 0, 1'b1);
+  endtask
+
+  // ==========================================================================
   // Final checks
   // ==========================================================================
 
@@ -2030,11 +2300,12 @@ module tb_chain
 
     configure_chain();
     case (test_name)
-      "chain_swap_fs":      run_swap_fs();
-      "chain_swap_last":    run_swap_last();
-      "chain_round_end_fs": run_round_end_fs();
-      "chain_abort_round":  run_abort_round();
-      "chain_abort_fs":     run_abort_fs();
+      "chain_swap_fs":       run_swap_fs();
+      "chain_swap_last":     run_swap_last();
+      "chain_round_end_fs":  run_round_end_fs();
+      "chain_abort_round":   run_abort_round();
+      "chain_abort_fs":      run_abort_fs();
+      "chain_abort_restart": run_abort_restart();
       default: begin
         if (reset_mid_test) reset_in_rounds();
         run_rounds();
