@@ -119,8 +119,8 @@ regression lists (bench, test).
          into the FS that ABORT leaves scheduled, and the two           scheduled or on the down wire
          pulses merge on the wire
    C-15  A frame-start request in the cycle after an ABORT     Medium   The request is accepted in the flush cycle,    top abort_then_trigger, chain
-         that found a frame is dropped as an overrun                    and its FS takes the place of the aborted      chain_abort_fs
-                                                                        frame's FS if that has not yet risen
+         that found a frame is dropped as an overrun                    and its FS takes the place of the aborted      chain_abort_fs,
+                                                                        frame's FS if that has not yet risen           chain_abort_restart
    ===== ===================================================== ======== ============================================== ===============================
 
 2 Calibration Engine

@@ -228,6 +228,10 @@ every device's frame start lands within 250 ps of the master's. The tests of
                         request, the FS and the held round well formed on the
                         down wire
    chain_abort_fs       An FS reaching a slave in the cycles after its own ABORT
+   chain_abort_restart  A new request one to 24 cycles after an ABORT, on both
+                        sides of the cycle that decides whether the aborted
+                        frame's FS is still sent, each FS checked on the wire
+                        and at the slave
    ==================== ============================================================
 
 ``make sweep``, outside CI, runs 100 seeds each of chain8_asym,
