@@ -336,7 +336,7 @@ csync_dup_echo.
 3.3 Results
 -----------
 
-The coverage of the current lists of the sequencer's three benches, 243 runs
+The coverage of the current lists of the sequencer's three benches, 279 runs
 that pass, is given in the following table. Every cover point is hit.
 
 .. table:: Line and branch coverage
@@ -344,16 +344,16 @@ that pass, is given in the following table. Every cover point is hit.
    ======= ============ ======= ============ ========
    Unit    Lines        Share   Branches     Share
    ======= ============ ======= ============ ========
-   cfg     648/653      99.2%   735/743      98.9%
-   csync   421/421      100.0%  492/492      100.0%
+   cfg     649/654      99.2%   737/745      98.9%
+   csync   440/440      100.0%  519/519      100.0%
    lib     34/34        100.0%  48/48        100.0%
-   pwr     195/196      99.5%   234/236      99.2%
+   pwr     205/206      99.5%   245/247      99.2%
    ramp    127/128      99.2%   151/153      98.7%
-   sched   288/288      100.0%  331/331      100.0%
+   sched   305/305      100.0%  351/351      100.0%
    tbase   84/84        100.0%  93/93        100.0%
-   top     12/12        100.0%  12/12        100.0%
+   top     15/15        100.0%  15/15        100.0%
    txrx    97/101       96.0%   119/124      96.0%
-   total   1906/1917    99.4%   2215/2232    99.2%
+   total   1956/1967    99.4%   2278/2295    99.3%
    ======= ============ ======= ============ ========
 
 3.4 Deep-Idle Toggle Rate

@@ -231,32 +231,34 @@ with a line `N passed, N failed`. Each step covers every block.
 
 ## Measured Results
 
-The results below were measured on the current RTL, except those of `make
-synth` and `make pnr`. These were measured on the RTL before its widths were
-named and before it was formatted. For each of the two changes, `make
-equiv-base` proved the netlists of all six builds equal to the RTL before it. Each result names the make target that produced it. The sequencer's
-results come first.
+The results below were measured on the current RTL, except the engine's and
+the interference block's results of `make synth` and `make pnr`. These were
+measured on their RTL before its widths were named and before it was
+formatted. For each of the two changes, `make equiv-base` proved the
+netlists of all six builds equal to the RTL before it, and the RTL of these
+two blocks has not changed since. Each result names the make target that
+produced it. The sequencer's results come first.
 
 | Target | Requirement | Measured | Make target |
 |--------|-------------|----------|-------------|
 | Back-to-back chirps, 1,000 chirps, 2 us idle, profile change on every chirp | 0 late events | 0 late events in both builds, also with every domain released between chirps | `make test` (b2b_1000, pwr_b2b_release) |
 | Chain alignment, every device against the master | within 250 ps | worst 205.8 ps over 10 seeds with -50 ps asymmetry on every hop, 211.7 ps with +50 ps, 83.8 ps with random asymmetry, 87.9 ps over 10 random 8-device chains | `make test` (chain8_asym_neg, chain8_asym, chain8_asym_rand, chain8) |
 | Chain alignment, 100 seeds each | within 250 ps, no mean error beyond the asymmetry part | worst 215.6 ps (-50 ps on every hop), 215.7 ps (+50 ps), 31.4 ps (hop delays within one sampler bin of a whole cycle); mean residual per hop +0.08, -0.03 and -0.79 ps (standard errors 0.12, 0.14 and 0.50 ps) | `make sweep` |
-| Deep idle, flops toggling per cycle | under 2% | 0.060% of 19,856 flop bits (large), 0.052% of 23,192 (small) | `make idle` |
+| Deep idle, flops toggling per cycle | under 2% | 0.060% of 19,957 flop bits (large), 0.052% of 23,293 (small) | `make idle` |
 | Wake requests earlier than the latency requires | at most 16 cycles | 0 cycles | `make test` (pwr_* tests) |
-| Routed timing at 600 MHz, large build | no negative slack | setup +144.8 ps (WC), +456.2 ps (BC); hold +40.1 ps (WC), +14.3 ps (BC) | `make pnr` |
-| Routed timing at 600 MHz, small build | no negative slack | setup +131.1 ps (WC), +431.6 ps (BC); hold +40.2 ps (WC), +15.2 ps (BC) | `make pnr` |
+| Routed timing at 600 MHz, large build | no negative slack | setup +190.9 ps (WC), +431.2 ps (BC); hold +47.5 ps (WC), +16.6 ps (BC) | `make pnr` |
+| Routed timing at 600 MHz, small build | no negative slack | setup +58.0 ps (WC), +351.0 ps (BC); hold +43.8 ps (WC), +13.3 ps (BC) | `make pnr` |
 | Routing | every net routed, no DRC violation | all nets routed, 0 router DRC violations, both builds | `make pnr` |
 | Equivalence of the routed netlist | proved | equivalent, both builds | `make pnr` |
-| Equivalence with the RTL before its widths were named (revision baa208c) | proved | equivalent, all six builds of the three blocks | `make equiv-base` |
-| Equivalence with the RTL before it was formatted (revision dc13ff3) | proved | equivalent, all six builds of the three blocks | `make equiv-base` |
+| Equivalence with the RTL before its widths were named (revision baa208c) | proved | equivalent, all six builds of the three blocks, on the RTL of that time | `make equiv-base` |
+| Equivalence with the RTL before it was formatted (revision dc13ff3) | proved | equivalent, all six builds of the three blocks, on the RTL of that time | `make equiv-base` |
 | Gate-level runs | pass | smoke test and reset from X pass on the synthesized and routed netlists, both builds | `make pnr` |
-| RTL line and branch coverage | 90% each | 99.4% of 1,917 lines, 99.2% of 2,232 branches, all 18 cover points hit | `make coverage` |
+| RTL line and branch coverage | 90% each | 99.4% of 1,967 lines, 99.3% of 2,295 branches, all 18 cover points hit | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) | every one killed, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
 | Formal proofs at small sizes | proved | 5 of 5 proved by k-induction | `make formal` |
-| Synthesis, large build | | 72,150 cells, 18,314 flops, 4 RAM macros, worst setup slack -92.3 ps (known issue) | `make synth` |
-| Layout, large build | | 82,715 cells, 12,873 um2 of cells in a 29,813 um2 core | `make pnr` |
-| Runs from a random initial state, reset in mid-traffic included | pass | 39 of 39 runs of the sequencer's and the engine's benches, 13 of 13 of the interference bench and 10 of 10 of its unit benches, two-state values from a seed, no design fault found | `make test` (list lines marked random) |
+| Synthesis, large build | | 72,312 cells, 18,403 flops, 4 RAM macros, worst setup slack -33.8 ps (known issue) | `make synth` |
+| Layout, large build | | 83,373 cells, 13,016 um2 of cells in a 30,000 um2 core | `make pnr` |
+| Runs from a random initial state, reset in mid-traffic included | pass | 41 of 41 runs of the sequencer's and the engine's benches, 13 of 13 of the interference bench and 10 of 10 of its unit benches, two-state values from a seed, no design fault found | `make test` (list lines marked random) |
 
 The calibration engine's results are listed below.
 
@@ -318,10 +320,14 @@ hour.
 
 | Issue | Reason |
 |-------|--------|
-| The synthesis summaries show a negative worst setup slack for the large builds of the sequencer, -92.3 ps (TNS -3,458 ps) in the power sequencer's request times, and of the engine, -19.1 ps | The summary uses ideal clocks and fan-out wire estimates before repair, while synthesis sizes against its own layout estimate, and the figure moves between runs with the thread count (the sequencer's synthesis inside `make pnr` gives -46.6 ps on the same RTL, and the interference block's store records gave -26.2 ps in one run and +57.1 ps in the next). Two rounds of RTL fixes took the sequencer's worst path from -136 ps. Every routed build meets timing at both corners (`make pnr`). |
-| Hold margin at the fast corner is 11.5 ps to 15.2 ps in the six builds | Positive, but thin. |
+| The synthesis summaries show a negative worst setup slack for the large builds of the sequencer, -33.8 ps (TNS -758 ps) in the slave's snap of an FS to the master grid, and of the engine, -19.1 ps | The summary uses ideal clocks and fan-out wire estimates before repair, while synthesis sizes against its own layout estimate, and the figure moves between runs with the thread count (on the sequencer's RTL before its port-level mends, the synthesis inside `make pnr` gave -46.6 ps where `make synth` gave -92.3 ps, and the interference block's store records gave -26.2 ps in one run and +57.1 ps in the next). Two rounds of RTL fixes took the sequencer's worst path from -136 ps. Every routed build meets timing at both corners (`make pnr`). |
+| Hold margin at the fast corner is 11.5 ps to 16.6 ps in the six builds | Positive, but thin. |
 | Chain alignment with 50 ps of asymmetry on every hop of an eight-device chain reaches 215.7 ps in 100 seeds, 34 ps under the target | 175 ps of it is the asymmetry part, which a round-trip measurement cannot see (interface specification, section 9.6). The rest is estimation noise, about 19 ps rms at device 7. |
-| ABORT on a master does not recall an FS symbol already scheduled for launch | Slaves then start that frame, so ABORT is given to every device of a chain. |
+| ABORT on a master does not recall an FS symbol already scheduled for launch, unless a later request is accepted before that FS rises (interface specification, section 6.6) | Slaves then start that frame, so ABORT is given to every device of a chain. The specification does not say in which cycle a slave must get its ABORT. |
+| The gates of `o_tx_en`, `o_rx_en`, `o_adc_win` and `o_adc_sample` read the first flop of each acknowledge synchronizer through a few gates | The output must be low in the first cycle in which its domain is not settled, so the gate needs the acknowledge a cycle before the second flop shows it. That flop therefore has less than a full cycle to resolve. A late resolution gives the old one-cycle lag, or clears the output for the rest of its window. |
+| A domain that stops being settled exactly in an output's rise cycle loses that output for the chirp with no late event | Only a rise suppressed because the domain was not settled in the cycle before counts a late event (interface specification, section 8.3). PWR_STATUS and, past ACK_TIMEOUT, PWR_ERROR show the loss. |
+| A frame-start request in the swap cycle is judged by the source enables and role of the old copy, while its frame plays the new one | The request decision comes before the swap multiplexer. A frame accepted in the swap cycle that ends a run by a lowered FRAME_COUNT also leaves FRAME_STATUS one above that FRAME_COUNT. |
+| Some top-level checks after ABORT are loose | The model raises RUN_END for a STOP that finds no frame in the command cycle, two cycles before the specification, within the scoreboard's tolerance of three cycles. The test of a request in the cycle after ABORT leaves the power timing unchecked, because the power model drops every interval from the second cycle after ABORT. The directed chain tests run with no link jitter. |
 | The gate-level runs are zero-delay, with one test each | No timing-annotated simulation is run. |
 | The engine's node 0 settles near 39,000 FCW units in the convergence tests, past the 16-bit range of `i_err` | The error saturates at ramp starts, before the span the figure measures. The tests scale their sweep rates with the loop bandwidth to stay inside the range. |
 | The engine's learning is stable only for LEAD a little above the PLL's pure delay (about 55 cycles in the model); LEAD 110 diverges with the 2 MHz loop | A property of the learning rule with the PLL model, documented in the engine's specification, section 10. The tests use settings inside the stable range. |
