@@ -716,12 +716,15 @@ request rises and lowers it at most OFF_LAT cycles after the request falls.
 The acknowledge passes a two-flop synchronizer, so the synchronized
 acknowledge in cycle c is the pin level at the end of cycle c - 2.
 
-A domain is off, waking or settled. It is settled while its request is high
-and its synchronized acknowledge is high. A request rises only in the cycle
-after one in which the synchronized acknowledge is low, so an acknowledge
-left over from the previous release is never taken as settled. If the
-synchronized acknowledge falls while the request is high, the domain is not
-settled until it rises again.
+A domain is off, waking or settled. It is settled in a cycle in which its
+request is high and its synchronized acknowledge was high in the cycle
+before. The settled state thus follows the synchronized acknowledge by one
+cycle, so that the output gates of 8.3 read only the second synchronizer
+stage. A request rises only in the cycle after one in which the synchronized
+acknowledge is low, so an acknowledge left over from the previous release is
+never taken as settled. If the synchronized acknowledge falls in cycle c
+while the request is high, the domain is not settled from cycle c + 1 until
+the cycle after the acknowledge rises again.
 
 The use windows of chirp n are listed in the following table. Times are
 those of 6.4, 8.1 and 8.2.
@@ -738,7 +741,7 @@ those of 6.4, 8.1 and 8.2.
    ====== ================================= ================================
 
 The uses of a domain are joined into intervals. A use that starts less than
-K = WAKE_LAT + OFF_LAT + HOLD_MIN + 6 cycles after the end of the previous
+K = WAKE_LAT + OFF_LAT + HOLD_MIN + 7 cycles after the end of the previous
 use of the same domain joins that use's interval, and the domain is kept on
 through the gap. For an interval [u, e) the cycles are listed in the
 following table, for a controller that acknowledges exactly WAKE_LAT cycles
@@ -749,8 +752,9 @@ after the request.
    ============================== =================================
    Event                          Cycle
    ============================== =================================
-   Request rises                  FT = u - WAKE_LAT - 3
-   Synchronized acknowledge rises FT = u - 1, the domain is settled
+   Request rises                  FT = u - WAKE_LAT - 4
+   Synchronized acknowledge rises FT = u - 2
+   Domain settled                 FT = u - 1
    Request falls (release)        FT = e
    Earliest next request          FT = e + OFF_LAT + 3
    ============================== =================================
@@ -758,7 +762,7 @@ after the request.
 The K rule makes the next request of a released domain rise no earlier than
 FT = e + OFF_LAT + HOLD_MIN + 3, so it never waits for the acknowledge of a
 controller that meets OFF_LAT, and the domain stays off for at least HOLD_MIN
-cycles. A request is never high more than WAKE_LAT + 3 cycles before the
+cycles. A request is never high more than WAKE_LAT + 4 cycles before the
 start of its interval, except under PWR_FORCE or while a domain is kept on
 as described below. If the synchronized acknowledge is still high at the
 rise time (a controller slower than OFF_LAT), the request rises one cycle
@@ -771,7 +775,7 @@ cursor resolves chirp 0 within 32 cycles of the notice, and rule 8 makes the
 notice come at least max(WAKE_LAT + OFF_LAT + 3) + 64 cycles before FT = 0 on
 every device. The first requests of a frame therefore rise on time, even for
 a domain that was released at the end of the previous frame. The cursor is held so that it runs
-LOOK = max(WAKE_LAT + OFF_LAT) + HOLD_MIN + 22 cycles ahead of FT. Up to four
+LOOK = max(WAKE_LAT + OFF_LAT) + HOLD_MIN + 23 cycles ahead of FT. Up to four
 intervals per domain that have not yet started are stored. A use that finds
 four stored intervals joins the last of them, so the domain is kept on
 through that gap rather than miss a later wake.
@@ -1077,7 +1081,10 @@ in which ``o_dn_level`` is low again, r + 68 + floor((8 - D) / 1024), so the
 ROUND rises at least 56 cycles after the FS falls. The rounds of a request
 keep the ROLE, LAST and ROUNDS that the active copy held in cycle s, and a
 round on a slave those of cycle v + 3 of its ROUND, so a swap while rounds
-run changes none of them. ROUNDS = 0 starts no round. Round i (from 0) of the
+run changes none of them. A request is made only while the active copy
+has ROLE master and ROUNDS not 0, and a held request is dropped in cycle s
+if the active copy of that cycle has another ROLE or ROUNDS = 0, so ROUNDS =
+0 starts no round. Round i (from 0) of the
 master has the reference instant R0(i) = s + 32 + 2176 x i. A slave starts a
 round when it decodes a ROUND while no round runs and no frame is pending or
 running on it. Its reference instant g_R is the ROUND's arrival snapped to the
