@@ -11,7 +11,8 @@ errors and resets in mid-operation, and a recomputation of its budgets. A
 second pass over the plan added cases R-10 to R-15. A review of the code before
 release 1.0 added cases C-1 to C-4, and a chain test that failed in the
 Verilator build alone added C-5. A later check of the block at its ports
-against the specification added C-6 to C-15. The plan of the calibration engine was
+against the specification added C-6 to C-15, and a further check added
+C-16 and C-17. The plan of the calibration engine was
 reviewed in the same way (CR-1 to CR-5, section 2), as was the plan of the
 interference mitigation block (IR-1 to IR-5, section 3) and its later change
 to a bridged mask (GR-1 to GR-5, section 4). Each finding is listed in
@@ -35,7 +36,7 @@ regression lists (bench, test).
          frame-start instant, and reads one cycle ahead                 code 0
    R-4   A slave in deep idle has its symbol receiver gated,   High     The receive and frame-start path is never      chain chain_deep_idle
          loses the first FS edge and misses the frame                   gated; only probe and round logic is
-   R-5   TX released between 2 us chirps and re-requested      High     Request rises WAKE_LAT + 3 cycles before use   top pwr_b2b_release
+   R-5   TX released between 2 us chirps and re-requested      High     Request rises WAKE_LAT + 4 cycles before use   top pwr_b2b_release
          exactly WAKE_LAT before use; the synchronized
          acknowledge arrives 2 cycles late and 1,000 TX
          enables are suppressed
@@ -100,8 +101,8 @@ regression lists (bench, test).
    C-7   START and STOP in one write on an idle block start a  Medium   A notice that meets the STOP of its own write  top start_stop_idle
          run that shows RUN_ACTIVE, STOP_PENDING and RUN_END            plays its frame outside any run
    C-8   A transmitter, LNA or ADC output stays high in the    High     The gate uses the settled state of the         top pwr_ack_drop
-         first cycle in which its domain is not settled                 output's own cycle, formed from the first
-                                                                        acknowledge synchronizer stage
+         first cycle in which its domain is not settled                 output's own cycle, which is known a cycle
+                                                                        ahead (C-17)
    C-9   Assertions that compare with the previous cycle fire  Medium   Those checks skip the first cycle after a      top reset_short
          after a reset of exactly one cycle                             reset
    C-10  A run whose FRAME_COUNT is lowered between its frames High     Frame counts are compared at or above, and a   top count_lowered
@@ -121,6 +122,14 @@ regression lists (bench, test).
    C-15  A frame-start request in the cycle after an ABORT     Medium   The request is accepted in the flush cycle,    top abort_then_trigger, chain
          that found a frame is dropped as an overrun                    and its FS takes the place of the aborted      chain_abort_fs,
                                                                         frame's FS if that has not yet risen           chain_abort_restart
+   C-16  A request for rounds held while a swap sets ROUNDS    High     A held request is judged by the active copy of chain chain_round_zero
+         to 0 starts 16 rounds when it is acted on, at the              its start cycle and dropped there unless the
+         end of the running rounds or after an ABORT                    device is a master with ROUNDS not 0
+   C-17  The first flop of the acknowledge synchronizer drives High     The acknowledge passes the synchronizer        top pwr_ack_drop, formal
+         the gates of the TX, RX and ADC output registers, so           wrapper, and the settled state follows its     fw_pwr_domain
+         it has less than a cycle to resolve                            second stage by one cycle. Requests rise one
+                                                                        cycle earlier to keep the domain settled at
+                                                                        FT = u - 1
    ===== ===================================================== ======== ============================================== ===============================
 
 2 Calibration Engine
