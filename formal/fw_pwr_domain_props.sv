@@ -11,7 +11,6 @@ module fw_pwr_domain_props #(
   input logic             i_force,
   input logic             i_flush,
   input logic             i_ack_sync,
-  input logic             i_ack_next,
   input logic             o_req,
   input logic             o_settled,
   input logic             o_settled_next,
@@ -48,7 +47,6 @@ module fw_pwr_domain_props #(
   logic force_r;
   logic flush_r;
   logic error_r;
-  logic ack_next_r;
   logic settled_next_r;
 
   always_ff @(posedge i_clk) begin
@@ -59,7 +57,6 @@ module fw_pwr_domain_props #(
       force_r        <= 1'b0;
       flush_r        <= 1'b0;
       error_r        <= 1'b0;
-      ack_next_r     <= 1'b0;
       settled_next_r <= 1'b0;
     end else begin
       past_valid_r   <= 1'b1;
@@ -68,7 +65,6 @@ module fw_pwr_domain_props #(
       force_r        <= i_force;
       flush_r        <= i_flush;
       error_r        <= o_error;
-      ack_next_r     <= i_ack_next;
       settled_next_r <= o_settled_next;
     end
   end
@@ -80,12 +76,10 @@ module fw_pwr_domain_props #(
   // verilog_format: off
 `ifdef FORMAL
   f_settled : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_settled == (o_req && i_ack_sync));
+    o_settled == (o_req && ack_r));
 
-  // The next-cycle state holds whenever the acknowledge follows its first
-  // synchronizer stage, as it does in fw_pwr
   f_settled_next : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(past_valid_r && (i_ack_sync == ack_next_r)) || (o_settled == settled_next_r));
+    o_settled == settled_next_r);
 
   f_rise_ack_low : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(past_valid_r && o_req && !req_r) || !ack_r);
@@ -106,11 +100,11 @@ module fw_pwr_domain_props #(
     count_r <= CNT_W'(DEPTH));
 `else
   a_settled : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_settled == (o_req && i_ack_sync))
-  else $error("fw_pwr_domain_props: settled without request and acknowledge");
+    o_settled == (o_req && ack_r))
+  else $error("fw_pwr_domain_props: settled state differs from request and last acknowledge");
 
   a_settled_next : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    past_valid_r && (i_ack_sync == ack_next_r) |-> o_settled == settled_next_r)
+    o_settled == settled_next_r)
   else $error("fw_pwr_domain_props: settled state differs from the one told a cycle before");
 
   a_rise_ack_low : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -150,7 +144,6 @@ bind fw_pwr_domain fw_pwr_domain_props #(
   .i_force       (i_force),
   .i_flush       (i_flush),
   .i_ack_sync    (i_ack_sync),
-  .i_ack_next    (i_ack_next),
   .o_req         (o_req),
   .o_settled     (o_settled),
   .o_settled_next(o_settled_next),

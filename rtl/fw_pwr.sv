@@ -39,6 +39,9 @@ module fw_pwr
 
   localparam int QUEUE_DEPTH = 4;
   localparam int LOOK_MARGIN = 16;
+  // Settled state lags the synchronized acknowledge by one cycle
+  localparam int SETTLE_LAG = 1;
+  localparam int KEEP_EXTRA = 2 * SYNC_ALLOW + SETTLE_LAG;
   localparam int IDLE_ENTRY = 16;
   localparam int IDLE_CNT_W = $clog2(IDLE_ENTRY);
   localparam int HOLD_CYCLES = 3;
@@ -82,15 +85,15 @@ module fw_pwr
     end else begin
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         wake_off_r[d]     <= FT_W'(i_cfg.wake_lat[d]) + FT_W'(i_cfg.off_lat[d]);
-        rise_lead_r[d]    <= FT_W'(i_cfg.wake_lat[d]) + FT_W'(SYNC_ALLOW + 3);
-        keep_r[d]         <= wake_off_r[d] + hold_min_r + FT_W'(2 * SYNC_ALLOW);
-        release_lead_r[d] <= wake_off_r[d] + hold_min_r + FT_W'(2 * SYNC_ALLOW + 2);
+        rise_lead_r[d]    <= FT_W'(i_cfg.wake_lat[d]) + FT_W'(SYNC_ALLOW + SETTLE_LAG + 3);
+        keep_r[d]         <= wake_off_r[d] + hold_min_r + FT_W'(KEEP_EXTRA);
+        release_lead_r[d] <= wake_off_r[d] + hold_min_r + FT_W'(KEEP_EXTRA + 2);
       end
       hold_min_r     <= FT_W'(i_cfg.hold_min);
       pair_max_lo_r  <= wake_off_r[0] > wake_off_r[1] ? wake_off_r[0] : wake_off_r[1];
       pair_max_hi_r  <= wake_off_r[2] > wake_off_r[3] ? wake_off_r[2] : wake_off_r[3];
       max_wake_off_r <= pair_max_lo_r > pair_max_hi_r ? pair_max_lo_r : pair_max_hi_r;
-      look_r         <= max_wake_off_r + hold_min_r + FT_W'(2 * SYNC_ALLOW + LOOK_MARGIN);
+      look_r         <= max_wake_off_r + hold_min_r + FT_W'(KEEP_EXTRA + LOOK_MARGIN);
       idle_limit_r   <= PERIOD_W'(i_cfg.deep_idle_min) + PERIOD_W'(1);
     end
   end
@@ -183,8 +186,6 @@ module fw_pwr
   // Domains
   // ==========================================================================
 
-  logic [NUM_DOMAINS-1:0]           ack_meta_r;
-  logic [NUM_DOMAINS-1:0]           ack_sync_r;
   logic [NUM_DOMAINS-1:0]           ack_sync;
   logic [NUM_DOMAINS-1:0]           use_valid;
   logic [NUM_DOMAINS-1:0][FT_W-1:0] use_start;
@@ -194,22 +195,15 @@ module fw_pwr
   logic [NUM_DOMAINS-1:0]           dom_empty;
   logic                             release_hold;
 
-  // Acknowledge synchronizer. It is written out here instead of taken from
-  // fw_sync because its first stage also forms the settled state of the next
-  // cycle, which gates the output registers of fw_txrx. That stage therefore
-  // drives a few gates of timed logic besides the second stage and has a
-  // little less than a cycle to resolve.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ack_meta_r <= '0;
-      ack_sync_r <= '0;
-    end else begin
-      ack_meta_r <= i_pwr_ack;
-      ack_sync_r <= ack_meta_r;
-    end
-  end
-
-  assign ack_sync = ack_sync_r;
+  // Acknowledge synchronizer
+  fw_sync #(
+    .WIDTH(NUM_DOMAINS)
+  ) u_ack_sync (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_async(i_pwr_ack),
+    .o_sync (ack_sync)
+  );
 
   always_comb begin
     use_valid[DOM_PLL] = 1'b1;
@@ -252,7 +246,6 @@ module fw_pwr
       .i_use_start   (use_start[d]),
       .i_use_end     (use_end[d]),
       .i_ack_sync    (ack_sync[d]),
-      .i_ack_next    (ack_meta_r[d]),
       .o_req         (o_pwr_req[d]),
       .o_settled     (o_settled[d]),
       .o_settled_next(o_settled_next[d]),

@@ -26,7 +26,6 @@ module fw_pwr_domain
   input  logic [ FT_W-1:0] i_use_start,
   input  logic [ FT_W-1:0] i_use_end,
   input  logic             i_ack_sync,
-  input  logic             i_ack_next,
   output logic             o_req,
   output logic             o_settled,
   output logic             o_settled_next,
@@ -72,6 +71,8 @@ module fw_pwr_domain
 
   logic                       req_r;
   logic                       req_nxt;
+  logic                       settled_r;
+  logic                       settled_nxt;
   logic [LAT_W-1:0]           wait_r;
   logic                       error_r;
   logic                       error_pulse_r;
@@ -261,14 +262,21 @@ module fw_pwr_domain
     end
   end
 
+  // The settled state trails the synchronized acknowledge by one cycle
+  // because settled_nxt feeds the output gates of fw_txrx, and only the
+  // second synchronizer stage may reach those.
+  assign settled_nxt = req_nxt && i_ack_sync;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_r         <= 1'b0;
+      settled_r     <= 1'b0;
       wait_r        <= '0;
       error_r       <= 1'b0;
       error_pulse_r <= 1'b0;
     end else begin
-      req_r <= req_nxt;
+      req_r     <= req_nxt;
+      settled_r <= settled_nxt;
 
       if (!req_r || i_ack_sync) begin
         wait_r <= '0;
@@ -286,8 +294,8 @@ module fw_pwr_domain
   end
 
   assign o_req          = req_r;
-  assign o_settled      = req_r && i_ack_sync;
-  assign o_settled_next = req_nxt && i_ack_next;
+  assign o_settled      = settled_r;
+  assign o_settled_next = settled_nxt;
   assign o_error        = error_r;
   assign o_error_pulse  = error_pulse_r;
   assign o_empty        = count_r == '0 && !cur_valid_r;
