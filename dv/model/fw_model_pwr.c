@@ -18,7 +18,7 @@
 #define HISTORY        256
 #define NONE           (-1LL)
 #define QUIET_CYCLES   16
-#define SYNC_LEAD      3
+#define RISE_LEAD      4
 #define IRQ_PWR_ERROR  8
 
 static const char *const DOMAIN_NAME[NUM_DOMAINS] = {"PLL", "TX", "RX", "ADC"};
@@ -196,7 +196,7 @@ static void load_frame(long long ft0) {
     unsigned lat   = fw_model_active_reg(FW_REG_PWR_LAT(d));
     domain_t *st   = &p.dom[d];
     st->wake       = lat & 0xFFFFu;
-    k_gap[d]       = (long long)(lat & 0xFFFFu) + (lat >> 16) + hold + 6;
+    k_gap[d]       = (long long)(lat & 0xFFFFu) + (lat >> 16) + hold + 7;
     st->count      = 0;
     st->next       = 0;
     st->reported   = (size_t)-1;
@@ -237,7 +237,7 @@ static void check_request(int d, long long c, unsigned req) {
 
   while (st->next < st->count) {
     interval_t *iv      = &st->iv[st->next];
-    long long   nominal = iv->u - st->wake - SYNC_LEAD;
+    long long   nominal = iv->u - st->wake - RISE_LEAD;
     if (st->risen) {
       if (c >= iv->e) {
         st->risen = 0;
@@ -271,7 +271,7 @@ static void check_request(int d, long long c, unsigned req) {
                "FT %lld: %s request %d, expected %d (interval [%lld, %lld), rise at FT %lld)",
                c - p.frame_ft0, DOMAIN_NAME[d], seen, exp, st->iv[st->next].u - p.frame_ft0,
                st->iv[st->next].e - p.frame_ft0,
-               st->iv[st->next].u - st->wake - SYNC_LEAD - p.frame_ft0);
+               st->iv[st->next].u - st->wake - RISE_LEAD - p.frame_ft0);
     } else {
       snprintf(text, sizeof text, "FT %lld: %s request %d, expected %d (no use left in the frame)",
                c - p.frame_ft0, DOMAIN_NAME[d], seen, exp);
@@ -280,7 +280,7 @@ static void check_request(int d, long long c, unsigned req) {
   }
 
   if (seen && st->next < st->count && c < st->iv[st->next].u) {
-    long long early = st->iv[st->next].u - c - (st->wake + SYNC_LEAD);
+    long long early = st->iv[st->next].u - c - (st->wake + RISE_LEAD);
     if (early > p.max_early) p.max_early = early;
   }
 }
@@ -434,6 +434,7 @@ const char *fw_model_pwr_sample(long long cycle, int req, int sync_ack, int psel
   unsigned  r    = (unsigned)req & 0xFu;
   unsigned  s    = (unsigned)sync_ack & 0xFu;
   unsigned  care = 0xFFFFFFFFu;
+  unsigned  settled;
   unsigned  value;
   int       slot;
 
@@ -467,7 +468,8 @@ const char *fw_model_pwr_sample(long long cycle, int req, int sync_ack, int psel
   }
 
   /* acknowledge timeout, deep idle and PWR_STATUS */
-  value = r | (s << 4) | ((r & s) << 8);
+  settled = r & p.sync;
+  value   = r | (s << 4) | (settled << 8);
   for (int d = 0; d < NUM_DOMAINS; d++) value |= check_timeout(d, c, r, s, &care);
   check_deep_idle(c, r, s, psel, trigger_sync, deep_idle);
 
@@ -480,7 +482,7 @@ const char *fw_model_pwr_sample(long long cycle, int req, int sync_ack, int psel
   p.cycle      = c;
   p.req        = r;
   p.sync       = s;
-  p.settled    = r & s;
+  p.settled    = settled;
   p.trigger    = trigger_sync;
   read_regs();
   return p.message;

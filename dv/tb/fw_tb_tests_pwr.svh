@@ -11,8 +11,10 @@ import "DPI-C" function void fw_model_pwr_present(
   input int     settled
 );
 
+// Request lead over WAKE_LAT, and the margin of rule 8 over WAKE_LAT + OFF_LAT
 localparam int PWR_EARLY_LIMIT = 16;
-localparam int PWR_SYNC_LEAD = 3;
+localparam int PWR_RISE_LEAD = 4;
+localparam int PWR_FS_LEAD = 3;
 localparam int unsigned PWR_IDLE_EN = 32'h8000_0000;
 
 // ============================================================================
@@ -22,6 +24,8 @@ localparam int unsigned PWR_IDLE_EN = 32'h8000_0000;
 // Sampled at the rising edge, where cyc still names the cycle that ends there.
 // The two flops stand for the acknowledge and trigger synchronizers of 8.5
 // and 6.2, so pwr_ack_sync is the acknowledge the block sees in that cycle.
+// A domain is settled one cycle after its synchronized acknowledge, so the
+// settled state is formed from pwr_sync_prev.
 logic   [NUM_DOMAINS-1:0] pwr_ack_meta;
 logic   [NUM_DOMAINS-1:0] pwr_ack_sync;
 logic   [NUM_DOMAINS-1:0] pwr_req_prev;
@@ -42,7 +46,7 @@ function automatic void pwr_monitor();
   // An output rises only after a settled cycle and is low in every cycle in
   // which its domain is not settled, so a high output needs its domain
   // settled in this cycle and in the one before.
-  settled = pwr_req & pwr_ack_sync;
+  settled = pwr_req & pwr_sync_prev;
   if (tx_en != '0 && !(settled[DOM_TX] && pwr_settled_prev[DOM_TX])) begin
     fail($sformatf(
          "o_tx_en 0x%0x with TX settled %0b, settled in the cycle before %0b",
@@ -86,7 +90,7 @@ endfunction
 // Called in the middle of every cycle, where the synchronizer flops already
 // hold the acknowledge of that cycle, before the model forms its outputs
 function automatic void pwr_present();
-  fw_model_pwr_present(cyc, 32'(pwr_req & pwr_ack_sync));
+  fw_model_pwr_present(cyc, 32'(pwr_req & pwr_sync_prev));
 endfunction
 
 always @(posedge clk) begin
@@ -105,7 +109,7 @@ always @(posedge clk) begin
     pwr_ack_sync     <= pwr_ack_meta;
     pwr_req_prev     <= pwr_req;
     pwr_sync_prev    <= pwr_ack_sync;
-    pwr_settled_prev <= pwr_req & pwr_ack_sync;
+    pwr_settled_prev <= pwr_req & pwr_sync_prev;
     trigger_meta     <= trigger;
     trigger_sync     <= trigger_meta;
   end
@@ -138,7 +142,7 @@ function automatic int unsigned pwr_fs_latency(input int unsigned margin);
   for (int d = 0; d < NUM_DOMAINS; d++) begin
     if (pwr_wake_lat[d] + pwr_off_lat[d] > longest) longest = pwr_wake_lat[d] + pwr_off_lat[d];
   end
-  return 32'(FS_MARGIN) + longest + PWR_SYNC_LEAD + margin;
+  return 32'(FS_MARGIN) + longest + PWR_FS_LEAD + margin;
 endfunction
 
 // PWR_STATUS is live, so it is compared with the state of the first access cycle
@@ -291,7 +295,7 @@ endtask
 // pwr_slow_ack
 // ============================================================================
 
-// TX uses are 400 cycles apart, above K = 376, so TX is released between
+// TX uses are 400 cycles apart, above K = 377, so TX is released between
 // chirps, and the acknowledge takes 500 cycles to fall. A TX chirp that
 // follows another one therefore finds TX waking and is reported late, while
 // one that follows a chirp without transmitters plays.
@@ -554,9 +558,9 @@ endtask
 // pwr_k_rule
 // ============================================================================
 
-// The TX gap is 380 cycles. With HOLD_MIN 74, K is 380 and TX is released
+// The TX gap is 380 cycles. With HOLD_MIN 73, K is 380 and TX is released
 // after every chirp, and its next request rises at the earliest cycle the K
-// rule allows. With HOLD_MIN 75, K is 381 and TX is kept on.
+// rule allows. With HOLD_MIN 74, K is 381 and TX is kept on.
 task automatic test_pwr_k_rule();
   timing_s t;
   longint  releases;
@@ -573,13 +577,13 @@ task automatic test_pwr_k_rule();
   pwr_latency(DOM_ADC, 0, 0);
   wr(REG_FS_LATENCY, pwr_fs_latency(0));
 
-  for (int hold = 74; hold <= 75; hold++) begin
+  for (int hold = 73; hold <= 74; hold++) begin
     pwr_hold(hold, 16'hFFFF);
     commit_wait();
     releases = pwr_releases[DOM_TX];
     play_frame();
     wait_run_done();
-    if (pwr_releases[DOM_TX] - releases != (hold == 74 ? 8 : 1)) begin
+    if (pwr_releases[DOM_TX] - releases != (hold == 73 ? 8 : 1)) begin
       fail($sformatf(
            "HOLD_MIN %0d: TX released %0d times in 8 chirps", hold, pwr_releases[DOM_TX] - releases
            ));
@@ -596,7 +600,9 @@ endtask
 
 // HOLD_MIN is above every gap between uses, so each domain is kept on through
 // the frame and its request stays high over every drop. A pin held low for n
-// cycles leaves the domain unsettled for n cycles, from two cycles later.
+// cycles leaves the domain unsettled for n cycles, from three cycles later.
+// The synchronized acknowledge is low one cycle before that, while the domain
+// is still settled and its output still high.
 localparam int unsigned DROP_IDLE = 60;
 localparam int unsigned DROP_STEPS = 120;
 localparam int unsigned DROP_ADC_START = 40;
@@ -639,30 +645,38 @@ function automatic bit drop_output(input int group);
   endcase
 endfunction
 
-// Holds the pin of one domain low so that its synchronized acknowledge is low
-// from cycle fall for length cycles
+// Holds the pin of one domain low so that the domain is not settled from
+// cycle fall for length cycles
 task automatic drop_ack(input int group, input longint fall, input int unsigned length);
   int d;
   d = DROP_DOMAIN[group];
-  wait_until_cycle(fall - 3);
-  if (cyc != fall - 3) begin
+  wait_until_cycle(fall - 4);
+  if (cyc != fall - 4) begin
     fail($sformatf("%s drop planned for cycle %0d came too late", DROP_NAME[group], fall));
     return;
   end
   pwr_ack_drop[d] = 1'b1;
-  idle_cycles(1);
-  if (!pwr_req[d] || !pwr_ack_sync[d] || !drop_output(group)) begin
-    fail($sformatf(
-         "%s drop in cycle %0d: request %0b, acknowledge %0b, output %0b, the plan needs all high",
-         DROP_NAME[group],
-         fall,
-         pwr_req[d],
-         pwr_ack_sync[d],
-         drop_output(group)
-         ));
-  end
-  idle_cycles(length - 1);
-  pwr_ack_drop[d] = 1'b0;
+  fork
+    begin
+      idle_cycles(length);
+      pwr_ack_drop[d] = 1'b0;
+    end
+    begin
+      idle_cycles(2);
+      if (!pwr_req[d] || pwr_ack_sync[d] || !pwr_sync_prev[d] || !drop_output(group)) begin
+        fail($sformatf(
+             "%s in cycle %0d: request %0b, acknowledge %0b, before %0b, output %0b, plan 1 0 1 1",
+             DROP_NAME[group],
+             fall - 1,
+             pwr_req[d],
+             pwr_ack_sync[d],
+             pwr_sync_prev[d],
+             drop_output(group)
+             ));
+      end
+    end
+  join
+  wait_until_cycle(fall + length - 2);
   if (!pwr_req[d]) begin
     fail($sformatf("%s request fell during the drop of cycle %0d", DROP_NAME[group], fall));
   end
@@ -729,11 +743,13 @@ task automatic test_pwr_ack_drop();
       note($sformatf("%s not settled from cycle %0d (FT %0d) for %0d cycle%s, window [%0d, %0d)",
                      DROP_NAME[group], fall, fall - ft0, length, length == 1 ? "" : "s",
                      n * chirp_cycles + first, n * chirp_cycles + first + span));
+      // PWR_STATUS in the first unsettled cycle, or in the cycle before it
+      // with ACK already low and SETTLED still high
       fork
         drop_ack(group, fall, length);
-        if (n % 2 == 0) begin
-          check_pwr_status_at(fall);
-          if (pass == 1 && length > DROP_TIMEOUT) check_pwr_status_at(fall + DROP_TIMEOUT + 1);
+        begin
+          check_pwr_status_at(n % 2 == 0 ? fall : fall - 1);
+          if (pass == 1 && length > DROP_TIMEOUT) check_pwr_status_at(fall + DROP_TIMEOUT);
         end
       join
     end

@@ -201,11 +201,11 @@ task automatic swap_against_request(input int unsigned csync, input int offset);
   if (first_valid_at != ft0) begin
     fail($sformatf("first o_fcw_valid in cycle %0d, expected %0d", first_valid_at, ft0));
   end
-  if (pwr_rise_at[DOM_PLL] != ft0 - wake - 3) begin
+  if (pwr_rise_at[DOM_PLL] != ft0 - wake - PWR_RISE_LEAD) begin
     fail($sformatf(
          "PLL request rose in cycle %0d, expected %0d with WAKE_LAT %0d",
          pwr_rise_at[DOM_PLL],
-         ft0 - wake - 3,
+         ft0 - wake - PWR_RISE_LEAD,
          wake
          ));
   end
