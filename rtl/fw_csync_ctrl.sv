@@ -46,22 +46,29 @@ module fw_csync_ctrl
   // ==========================================================================
 
   logic hold_r;
+  logic can_round;
   logic request;
   logic wanted;
+  logic start_free;
   logic start_master;
 
-  assign request      = is_master && (i_cfg.rounds != '0)
-                        && (i_cmd_round || (i_frame_end && i_cfg.auto_round));
+  assign can_round    = is_master && (i_cfg.rounds != '0);
+  assign request      = can_round && (i_cmd_round || (i_frame_end && i_cfg.auto_round));
+  assign wanted       = hold_r || request;
+
   // A request also waits for an FS launch that an abort has left scheduled,
   // until that pulse has left the down wire, so the ROUND never meets it
-  assign wanted = hold_r || request;
-  assign start_master = wanted && is_master && !i_guard && !i_accept && !busy && !i_launch_busy;
+  assign start_free   = !i_guard && !i_accept && !busy && !i_launch_busy;
+
+  // A swap can land while the request is held, so ROLE and ROUNDS are checked
+  // again in the start cycle. A held request that fails there is dropped.
+  assign start_master = wanted && can_round && start_free;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_r <= 1'b0;
     end else begin
-      hold_r <= wanted && !start_master && !i_accept;
+      hold_r <= wanted && !start_free && !i_accept;
     end
   end
 
@@ -209,6 +216,10 @@ module fw_csync_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (start_master || start_slave) |-> !i_guard)
   else $error("fw_csync_ctrl: round start while a frame is pending or running");
+
+  a_hold_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wanted && start_free) |=> !hold_r)
+  else $error("fw_csync_ctrl: round request held past its start cycle");
 
   a_echo_slave :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -498,6 +498,11 @@ module fw_csync_round
     at_end |-> !(up_valid_r || dn_valid_r || up_add_r || dn_add_r))
   else $error("fw_csync_round: sample still in flight at the round end");
 
+  a_master_rounds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (take && is_master) |-> (i_round_cfg.rounds != '0))
+  else $error("fw_csync_round: master rounds started with ROUNDS = 0");
+
   a_end_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (end_r && run_q) |-> !end_q)
   else $error("fw_csync_round: round end longer than one cycle");
