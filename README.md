@@ -324,6 +324,7 @@ hour.
 | Hold margin at the fast corner is 11.5 ps to 16.6 ps in the six builds | Positive, but thin. |
 | Chain alignment with 50 ps of asymmetry on every hop of an eight-device chain reaches 215.7 ps in 100 seeds, 34 ps under the target | 175 ps of it is the asymmetry part, which a round-trip measurement cannot see (interface specification, section 9.6). The rest is estimation noise, about 19 ps rms at device 7. |
 | ABORT on a master does not recall an FS symbol already scheduled for launch, unless a later request is accepted before that FS rises (interface specification, section 6.6) | Slaves then start that frame, so ABORT is given to every device of a chain. The specification does not say in which cycle a slave must get its ABORT. |
+| A swap that lowers ACK_TIMEOUT below the cycles that a request has already waited for its acknowledge, or turns the check on during such a wait, raises no PWR_ERROR for that wait | The count is compared for equality with the ACK_TIMEOUT in force, and the specification does not say which value counts for a wait that spans a swap. The reference model leaves such a wait unchecked, so no test covers it. A swap needs no frame to be pending or running, so the case needs PWR_FORCE or a request left waiting outside a frame. |
 | A domain that stops being settled exactly in an output's rise cycle loses that output for the chirp with no late event | Only a rise suppressed because the domain was not settled in the cycle before counts a late event (interface specification, section 8.3). PWR_STATUS and, past ACK_TIMEOUT, PWR_ERROR show the loss. |
 | A frame-start request in the swap cycle is judged by the source enables and role of the old copy, while its frame plays the new one | The request decision comes before the swap multiplexer. A frame accepted in the swap cycle that ends a run by a lowered FRAME_COUNT also leaves FRAME_STATUS one above that FRAME_COUNT. |
 | Some top-level checks after ABORT are loose | The model raises RUN_END for a STOP that finds no frame in the command cycle, two cycles before the specification, within the scoreboard's tolerance of three cycles. The test of a request in the cycle after ABORT leaves the power timing unchecked, because the power model drops every interval from the second cycle after ABORT. The directed chain tests run with no link jitter. |
