@@ -232,6 +232,10 @@ every device's frame start lands within 250 ps of the master's. The tests of
                         sides of the cycle that decides whether the aborted
                         frame's FS is still sent, each FS checked on the wire
                         and at the slave
+   chain_round_zero     A round request held by running rounds or by a frame
+                        cancelled by ABORT, dropped by a swap to ROUNDS 0 before
+                        it is acted on, and started at the last round's end
+                        when the swap keeps ROUNDS 2
    ==================== ============================================================
 
 ``make sweep``, outside CI, runs 100 seeds each of chain8_asym,

@@ -466,7 +466,7 @@ module tb_chain
         reset_mid_test = 1'b1;
       end
       "chain_swap_fs", "chain_swap_last", "chain_abort_round", "chain_abort_fs",
-          "chain_abort_restart": begin
+          "chain_abort_restart", "chain_round_zero": begin
         devices  = 2;
         directed = 1'b1;
       end
@@ -2212,6 +2212,355 @@ module tb_chain
   endtask
 
   // ==========================================================================
+  // Held round request met by ROUNDS = 0
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam int     HELD_AFTER    = 500;
+  localparam longint WATCH_CYCLES  = 3 * fw_csync_pkg::ROUND_PERIOD;
+  localparam int     ROUND_EVENTS  = (32'h1 << IRQ_CSYNC_DONE) | (32'h1 << IRQ_CFG_APPLIED);
+  // verilog_format: on
+
+  // Expected round starts, ROUND_ACTIVE intervals and events of a case
+  longint expected_starts[$];
+  longint active_from    [$];
+  longint active_until   [$];
+  longint expected_events[$];
+  longint unjudged_cycle;
+
+  // ROUND_ACTIVE reads and events seen
+  longint active_cycles  [$];
+  bit     active_levels  [$];
+  int     done_events;
+  int     applied_events;
+
+  function automatic longint round_end(longint start, int round);
+    return start + FS_GUARD + ROUND_END + fw_csync_pkg::ROUND_PERIOD * round;
+  endfunction
+
+  task automatic expect_rounds(longint start, int count);
+    for (int round = 0; round < count; round++) begin
+      expected_starts.push_back(start + fw_csync_pkg::ROUND_PERIOD * round);
+      expected_events.push_back(round_end(start, round));
+    end
+    if (count > 0) begin
+      active_from.push_back(start + 1);
+      active_until.push_back(round_end(start, count - 1));
+    end
+  endtask
+
+  task automatic start_watch();
+    expected_starts.delete();
+    active_from.delete();
+    active_until.delete();
+    expected_events.delete();
+    active_cycles.delete();
+    active_levels.delete();
+    unjudged_cycle = -1;
+    done_events    = 0;
+    applied_events = 0;
+  endtask
+
+  // Reads STATUS and IRQ_RAW of the master until shortly before a cycle. The
+  // events found are cleared at once, so the next one raises o_irq again.
+  task automatic watch_master(longint end_cycle);
+    logic   [APB_DATA_W-1:0] value;
+    logic   [APB_DATA_W-1:0] events;
+    longint                  last_start;
+    last_start = end_cycle - 18;
+    while (cycle_now(0) < last_start) begin
+      reg_read(0, REG_STATUS, value);
+      active_cycles.push_back(apb_edge[0] - 3);
+      active_levels.push_back(value[8]);
+      reg_read(0, REG_IRQ_RAW, value);
+      events = value & ROUND_EVENTS;
+      if (events != 0) begin
+        done_events += int'(events[IRQ_CSYNC_DONE]);
+        applied_events += int'(events[IRQ_CFG_APPLIED]);
+        reg_write(0, REG_IRQ_STATUS, events);
+      end
+    end
+  endtask
+
+  task automatic sample_active_at(longint cycle);
+    logic [APB_DATA_W-1:0] value;
+    watch_master(cycle);
+    read_at(0, REG_STATUS, cycle, value);
+    active_cycles.push_back(cycle);
+    active_levels.push_back(value[8]);
+  endtask
+
+  function automatic bit active_expected(longint cycle);
+    foreach (active_from[index]) begin
+      if (cycle >= active_from[index] && cycle < active_until[index]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Rounds, ROUND_ACTIVE and events of the master since the case began
+  task automatic check_watch(int first_launch, int first_irq, int other_pulses, string what);
+    int     round_pulses;
+    int     pulses;
+    int     wrong;
+    int     first_wrong;
+    longint unexpected;
+    longint rise_expected;
+    int     rises;
+    bit     level;
+    string  label;
+
+    // ROUND pulses and probes on the down wire
+    round_pulses = 0;
+    unexpected   = -1;
+    for (int index = first_launch; index < dn_pulses[0].size(); index++) begin
+      if (dn_pulses[0][index].fall - dn_pulses[0][index].rise == ROUND_WIDTH) begin
+        round_pulses++;
+        if (round_pulses > expected_starts.size() && unexpected < 0) begin
+          unexpected = dn_pulses[0][index].rise;
+        end
+      end
+    end
+    pulses = dn_pulses[0].size() - first_launch;
+    $display("device 0: %0d ROUND pulses and %0d pulses in all %s", round_pulses, pulses, what);
+    if (round_pulses != expected_starts.size()) begin
+      note_error($sformatf(
+                 "device 0: %0d ROUND pulses %s, expected %0d, the first extra one rises in cycle %0d",
+                 round_pulses,
+                 what,
+                 expected_starts.size(),
+                 unexpected
+                 ));
+    end else if (pulses != other_pulses + expected_starts.size() * (1 + PROBES)) begin
+      note_error($sformatf(
+                 "device 0: %0d pulses %s, expected %0d",
+                 pulses,
+                 what,
+                 other_pulses + expected_starts.size() * (1 + PROBES)
+                 ));
+    end else begin
+      foreach (expected_starts[round]) begin
+        label = $sformatf("round %0d %s", round, what);
+        check_round_launches(first_launch + other_pulses + round * (1 + PROBES),
+                             expected_starts[round], delay_read[0], label);
+      end
+    end
+
+    // ROUND_ACTIVE
+    wrong       = 0;
+    first_wrong = -1;
+    foreach (active_cycles[index]) begin
+      level = active_expected(active_cycles[index]);
+      if (active_cycles[index] != unjudged_cycle && active_levels[index] != level) begin
+        if (wrong == 0) first_wrong = index;
+        wrong++;
+      end
+    end
+    if (wrong != 0) begin
+      note_error($sformatf(
+                 "device 0: ROUND_ACTIVE %0d in cycle %0d %s, expected %0d, %0d of %0d reads wrong",
+                 active_levels[first_wrong],
+                 active_cycles[first_wrong],
+                 what,
+                 !active_levels[first_wrong],
+                 wrong,
+                 active_cycles.size()
+                 ));
+    end
+
+    // CSYNC_DONE and CFG_APPLIED, each raising o_irq in the cycle after it
+    expected_events.sort();
+    rises = irq_rises[0].size() - first_irq;
+    for (int index = 0; index < rises || index < expected_events.size(); index++) begin
+      if (index >= rises) begin
+        note_error($sformatf(
+                   "device 0: no o_irq rise in cycle %0d %s, %0d rises in all",
+                   expected_events[index] + 1,
+                   what,
+                   rises
+                   ));
+        break;
+      end
+      if (index >= expected_events.size()) begin
+        note_error($sformatf(
+                   "device 0: o_irq rise %0d in cycle %0d %s, expected %0d rises",
+                   index,
+                   irq_rises[0][first_irq+index],
+                   what,
+                   expected_events.size()
+                   ));
+        break;
+      end
+      rise_expected = expected_events[index] + 1;
+      if (irq_rises[0][first_irq+index] != rise_expected) begin
+        note_error($sformatf(
+                   "device 0: o_irq rise %0d in cycle %0d %s, expected cycle %0d",
+                   index,
+                   irq_rises[0][first_irq+index],
+                   what,
+                   rise_expected
+                   ));
+        break;
+      end
+    end
+    if (done_events != expected_events.size() - 1 || applied_events != 1) begin
+      note_error($sformatf(
+                 "device 0: %0d CSYNC_DONE and %0d CFG_APPLIED events %s, expected %0d and 1",
+                 done_events,
+                 applied_events,
+                 what,
+                 expected_events.size() - 1
+                 ));
+    end
+  endtask
+
+  // Rounds that a failed case left running are waited out, so that every
+  // case starts from an idle master with its own ROUNDS
+  task automatic settle_case(int rounds_now);
+    wait_rounds();
+    for (int device = 0; device < devices; device++) begin
+      poll_clear(device, REG_STATUS, 32'h7, "frame activity");
+    end
+    reg_write(0, REG_CSYNC_CFG, csync_word(0, 1'b0, rounds_now));
+    commit(0);
+    poll_clear(0, REG_STATUS, 32'h1 << 6, "TABLE_BUSY");
+    read_estimates();
+    clear_events();
+  endtask
+
+  // Two rounds from s0, a second ROUND about 500 cycles later, held by
+  // them, and a swap in the first round that sets ROUNDS to 0 or keeps 2.
+  // The held request is acted on at the end of the second round.
+  task automatic held_round_case(bit keep);
+    longint first_start;
+    longint held_request;
+    longint swap_cycle;
+    longint held_start;
+    longint last_end;
+    int     first_launch;
+    int     first_irq;
+    string  what;
+
+    settle_case(2);
+    start_watch();
+    what         = keep ? "with ROUNDS kept at 2" : "with ROUNDS swapped to 0";
+    first_launch = dn_pulses[0].size();
+    first_irq    = irq_rises[0].size();
+
+    reg_write(0, REG_CTRL, 32'h1 << CTRL_ROUND);
+    first_start  = apb_edge[0];
+    held_request = first_start + HELD_AFTER + rng.range(0, 31);
+    swap_cycle   = first_start + rng.range(700, 1600);
+    held_start   = round_end(first_start, 1);
+    write_at(0, REG_CTRL, 32'h1 << CTRL_ROUND, held_request);
+    reg_write(0, REG_CSYNC_CFG, csync_word(0, 1'b0, keep ? 2 : 0));
+    write_at(0, REG_COMMIT, 32'h1, swap_cycle - NUM_PROFILES - 5);
+    $display("rounds from cycle %0d, ROUND held from cycle %0d, swap %s in cycle %0d", first_start,
+             held_request, what, swap_cycle);
+
+    expect_rounds(first_start, 2);
+    expected_events.push_back(swap_cycle);
+    // The cycle that ends the second round and acts on the held request is
+    // left unjudged, as ROUND_ACTIVE falls and rises again around it
+    if (keep) begin
+      expect_rounds(held_start, 2);
+      unjudged_cycle = held_start;
+    end
+    last_end = keep ? round_end(held_start, 1) : held_start;
+
+    sample_active_at(held_start - 6);
+    if (keep) begin
+      sample_active_at(held_start + 1);
+      sample_active_at(last_end - 6);
+    end
+    sample_active_at(last_end);
+    watch_master(last_end + WATCH_CYCLES);
+    check_watch(first_launch, first_irq, 0, {"for rounds held ", what});
+    for (int device = 0; device < devices; device++) begin
+      expect_error_count(device, {"after rounds held ", what});
+    end
+  endtask
+
+  // START and ROUND | ABORT just after a COMMIT that sets ROUNDS to 0. The
+  // swap waits for the aborted frame and lands before the held request is
+  // acted on, once the FS that ABORT leaves scheduled has left the wire.
+  task automatic abort_held_case(int rounds_before);
+    longint commit_edge;
+    longint request;
+    longint abort_edge;
+    longint swap_cycle;
+    longint fs_q;
+    longint fs_left;
+    longint slave_fall;
+    int     first_launch;
+    int     first_irq;
+    int     master_starts;
+    int     slave_starts;
+    string  what;
+
+    reg_write(0, REG_FRAME_CFG, 32'h1);
+    settle_case(rounds_before);
+    start_watch();
+    what          = $sformatf("after ROUND | ABORT with ROUNDS %0d swapped to 0", rounds_before);
+    first_launch  = dn_pulses[0].size();
+    first_irq     = irq_rises[0].size();
+    master_starts = u_link.fs_edges[0].size();
+    slave_starts  = u_link.fs_edges[1].size();
+
+    reg_write(0, REG_CSYNC_CFG, csync_word(0, 1'b0, 0));
+    reg_write(0, REG_COMMIT, 32'h1);
+    commit_edge = apb_edge[0];
+    reg_write(0, REG_CTRL, 32'h1 << CTRL_START);
+    request = apb_edge[0];
+    reg_write(0, REG_CTRL, (32'h1 << CTRL_ROUND) | (32'h1 << CTRL_ABORT));
+    abort_edge = apb_edge[0];
+    if (request >= commit_edge + NUM_PROFILES + 5) begin
+      fail($sformatf(
+           "START in cycle %0d came after the verdict of the COMMIT of cycle %0d",
+           request,
+           commit_edge
+           ));
+    end
+
+    swap_cycle = commit_edge + NUM_PROFILES + 5;
+    if (swap_cycle < abort_edge + 2) swap_cycle = abort_edge + 2;
+    fs_q = fw_chain_launch_q(request + FS_GUARD + HOP_CYCLES, 0, delay_read[0], 0, LAUNCH_RHO);
+    fs_left = launch_cycle(fs_q) + FS_WIDTH;
+    slave_fall = fw_chain_vector_cycle(1, fw_chain_arrival_ps(0, fs_q) + FS_WIDTH * CYCLE_PS);
+    expected_events.push_back(swap_cycle);
+    $display(
+        "COMMIT in cycle %0d, START in %0d, ROUND | ABORT in %0d, swap in %0d, FS off the wire in %0d",
+        commit_edge, request, abort_edge, swap_cycle, fs_left);
+
+    fork
+      write_at(1, REG_CTRL, 32'h1 << CTRL_ABORT, slave_fall + 4);
+      watch_master(fs_left + WATCH_CYCLES);
+    join
+
+    check_launch(0, first_launch, FS_WIDTH, fs_q, {"FS ", what});
+    check_watch(first_launch, first_irq, 1, what);
+    master_starts = u_link.fs_edges[0].size() - master_starts;
+    slave_starts  = u_link.fs_edges[1].size() - slave_starts;
+    if (master_starts != 0 || slave_starts != 0) begin
+      note_error($sformatf(
+                 "%0d master and %0d slave frame starts %s, expected none",
+                 master_starts,
+                 slave_starts,
+                 what
+                 ));
+    end
+    for (int device = 0; device < devices; device++) expect_error_count(device, what);
+  endtask
+
+  task automatic run_round_zero();
+    run_rounds();
+    reg_write(0, REG_IRQ_EN, ROUND_EVENTS);
+    held_round_case(1'b1);
+    held_round_case(1'b0);
+    abort_held_case(rng.range(1, 3));
+    wait_rounds();
+  endtask
+
+  // ==========================================================================
   // Final checks
   // ==========================================================================
 
@@ -2306,6 +2655,7 @@ module tb_chain
       "chain_abort_round":   run_abort_round();
       "chain_abort_fs":      run_abort_fs();
       "chain_abort_restart": run_abort_restart();
+      "chain_round_zero":    run_round_zero();
       default: begin
         if (reset_mid_test) reset_in_rounds();
         run_rounds();
