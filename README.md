@@ -246,8 +246,8 @@ produced it. The sequencer's results come first.
 | Chain alignment, 100 seeds each | within 250 ps, no mean error beyond the asymmetry part | worst 215.6 ps (-50 ps on every hop), 215.7 ps (+50 ps), 31.4 ps (hop delays within one sampler bin of a whole cycle); mean residual per hop +0.08, -0.03 and -0.79 ps (standard errors 0.12, 0.14 and 0.50 ps) | `make sweep` |
 | Deep idle, flops toggling per cycle | under 2% | 0.060% of 19,957 flop bits (large), 0.052% of 23,293 (small) | `make idle` |
 | Wake requests earlier than the latency requires | at most 16 cycles | 0 cycles | `make test` (pwr_* tests) |
-| Routed timing at 600 MHz, large build | no negative slack | setup +190.9 ps (WC), +431.2 ps (BC); hold +47.5 ps (WC), +16.6 ps (BC) | `make pnr` |
-| Routed timing at 600 MHz, small build | no negative slack | setup +58.0 ps (WC), +351.0 ps (BC); hold +43.8 ps (WC), +13.3 ps (BC) | `make pnr` |
+| Routed timing at 600 MHz, large build | no negative slack | setup +136.6 ps (WC), +387.5 ps (BC); hold +48.0 ps (WC), +15.0 ps (BC) | `make pnr` |
+| Routed timing at 600 MHz, small build | no negative slack | setup +121.5 ps (WC), +357.2 ps (BC); hold +42.2 ps (WC), +14.7 ps (BC) | `make pnr` |
 | Routing | every net routed, no DRC violation | all nets routed, 0 router DRC violations, both builds | `make pnr` |
 | Equivalence of the routed netlist | proved | equivalent, both builds | `make pnr` |
 | Equivalence with the RTL before its widths were named (revision baa208c) | proved | equivalent, all six builds of the three blocks, on the RTL of that time | `make equiv-base` |
@@ -256,8 +256,8 @@ produced it. The sequencer's results come first.
 | RTL line and branch coverage | 90% each | 99.4% of 1,967 lines, 99.3% of 2,295 branches, all 18 cover points hit | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) | every one killed, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
 | Formal proofs at small sizes | proved | 5 of 5 proved by k-induction | `make formal` |
-| Synthesis, large build | | 72,312 cells, 18,403 flops, 4 RAM macros, worst setup slack -33.8 ps (known issue) | `make synth` |
-| Layout, large build | | 83,373 cells, 13,016 um2 of cells in a 30,000 um2 core | `make pnr` |
+| Synthesis, large build | | 72,281 cells, 18,407 flops, 4 RAM macros, worst setup slack -79.6 ps (known issue) | `make synth` |
+| Layout, large build | | 83,997 cells, 13,086 um2 of cells in a 30,000 um2 core | `make pnr` |
 | Runs from a random initial state, reset in mid-traffic included | pass | 41 of 41 runs of the sequencer's and the engine's benches, 13 of 13 of the interference bench and 10 of 10 of its unit benches, two-state values from a seed, no design fault found | `make test` (list lines marked random) |
 
 The calibration engine's results are listed below.
@@ -320,8 +320,8 @@ hour.
 
 | Issue | Reason |
 |-------|--------|
-| The synthesis summaries show a negative worst setup slack for the large builds of the sequencer, -33.8 ps (TNS -758 ps) in the slave's snap of an FS to the master grid, and of the engine, -19.1 ps | The summary uses ideal clocks and fan-out wire estimates before repair, while synthesis sizes against its own layout estimate, and the figure moves between runs with the thread count (on the sequencer's RTL before its port-level mends, the synthesis inside `make pnr` gave -46.6 ps where `make synth` gave -92.3 ps, and the interference block's store records gave -26.2 ps in one run and +57.1 ps in the next). Two rounds of RTL fixes took the sequencer's worst path from -136 ps. Every routed build meets timing at both corners (`make pnr`). |
-| Hold margin at the fast corner is 11.5 ps to 16.6 ps in the six builds | Positive, but thin. |
+| The synthesis summaries show a negative worst setup slack for the large builds of the sequencer, -79.6 ps (TNS -544 ps) in the slave's snap of an FS to the master grid, and of the engine, -19.1 ps | The summary uses ideal clocks and fan-out wire estimates before repair, while synthesis sizes against its own layout estimate, and the figure moves between runs with the thread count (on the sequencer's RTL before its port-level mends, the synthesis inside `make pnr` gave -46.6 ps where `make synth` gave -92.3 ps, and the interference block's store records gave -26.2 ps in one run and +57.1 ps in the next). Two rounds of RTL fixes took the sequencer's worst path from -136 ps. Every routed build meets timing at both corners (`make pnr`). |
+| Hold margin at the fast corner is 11.5 ps to 15.0 ps in the six builds | Positive, but thin. |
 | Chain alignment with 50 ps of asymmetry on every hop of an eight-device chain reaches 215.7 ps in 100 seeds, 34 ps under the target | 175 ps of it is the asymmetry part, which a round-trip measurement cannot see (interface specification, section 9.6). The rest is estimation noise, about 19 ps rms at device 7. |
 | ABORT on a master does not recall an FS symbol already scheduled for launch, unless a later request is accepted before that FS rises (interface specification, section 6.6) | Slaves then start that frame, so ABORT is given to every device of a chain. The specification does not say in which cycle a slave must get its ABORT. |
 | A swap that lowers ACK_TIMEOUT below the cycles that a request has already waited for its acknowledge, or turns the check on during such a wait, raises no PWR_ERROR for that wait | The count is compared for equality with the ACK_TIMEOUT in force, and the specification does not say which value counts for a wait that spans a swap. The reference model leaves such a wait unchecked, so no test covers it. A swap needs no frame to be pending or running, so the case needs PWR_FORCE or a request left waiting outside a frame. |
