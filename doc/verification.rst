@@ -340,7 +340,7 @@ csync_dup_echo.
 3.3 Results
 -----------
 
-The coverage of the current lists of the sequencer's three benches, 279 runs
+The coverage of the current lists of the sequencer's three benches, 283 runs
 that pass, is given in the following table. Every cover point is hit.
 
 .. table:: Line and branch coverage
@@ -351,13 +351,13 @@ that pass, is given in the following table. Every cover point is hit.
    cfg     649/654      99.2%   737/745      98.9%
    csync   440/440      100.0%  519/519      100.0%
    lib     34/34        100.0%  48/48        100.0%
-   pwr     205/206      99.5%   245/247      99.2%
+   pwr     200/201      99.5%   239/241      99.2%
    ramp    127/128      99.2%   151/153      98.7%
    sched   305/305      100.0%  351/351      100.0%
    tbase   84/84        100.0%  93/93        100.0%
    top     15/15        100.0%  15/15        100.0%
    txrx    97/101       96.0%   119/124      96.0%
-   total   1956/1967    99.4%   2278/2295    99.3%
+   total   1951/1962    99.4%   2272/2289    99.3%
    ======= ============ ======= ============ ========
 
 3.4 Deep-Idle Toggle Rate

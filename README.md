@@ -244,7 +244,7 @@ produced it. The sequencer's results come first.
 | Back-to-back chirps, 1,000 chirps, 2 us idle, profile change on every chirp | 0 late events | 0 late events in both builds, also with every domain released between chirps | `make test` (b2b_1000, pwr_b2b_release) |
 | Chain alignment, every device against the master | within 250 ps | worst 205.8 ps over 10 seeds with -50 ps asymmetry on every hop, 211.7 ps with +50 ps, 83.8 ps with random asymmetry, 87.9 ps over 10 random 8-device chains | `make test` (chain8_asym_neg, chain8_asym, chain8_asym_rand, chain8) |
 | Chain alignment, 100 seeds each | within 250 ps, no mean error beyond the asymmetry part | worst 215.6 ps (-50 ps on every hop), 215.7 ps (+50 ps), 31.4 ps (hop delays within one sampler bin of a whole cycle); mean residual per hop +0.08, -0.03 and -0.79 ps (standard errors 0.12, 0.14 and 0.50 ps) | `make sweep` |
-| Deep idle, flops toggling per cycle | under 2% | 0.060% of 19,957 flop bits (large), 0.052% of 23,293 (small) | `make idle` |
+| Deep idle, flops toggling per cycle | under 2% | 0.060% of 19,961 flop bits (large), 0.052% of 23,297 (small) | `make idle` |
 | Wake requests earlier than the latency requires | at most 16 cycles | 0 cycles | `make test` (pwr_* tests) |
 | Routed timing at 600 MHz, large build | no negative slack | setup +136.6 ps (WC), +387.5 ps (BC); hold +48.0 ps (WC), +15.0 ps (BC) | `make pnr` |
 | Routed timing at 600 MHz, small build | no negative slack | setup +121.5 ps (WC), +357.2 ps (BC); hold +42.2 ps (WC), +14.7 ps (BC) | `make pnr` |
@@ -253,7 +253,7 @@ produced it. The sequencer's results come first.
 | Equivalence with the RTL before its widths were named (revision baa208c) | proved | equivalent, all six builds of the three blocks, on the RTL of that time | `make equiv-base` |
 | Equivalence with the RTL before it was formatted (revision dc13ff3) | proved | equivalent, all six builds of the three blocks, on the RTL of that time | `make equiv-base` |
 | Gate-level runs | pass | smoke test and reset from X pass on the synthesized and routed netlists, both builds | `make pnr` |
-| RTL line and branch coverage | 90% each | 99.4% of 1,967 lines, 99.3% of 2,295 branches, all 18 cover points hit | `make coverage` |
+| RTL line and branch coverage | 90% each | 99.4% of 1,962 lines, 99.3% of 2,289 branches, all 18 cover points hit | `make coverage` |
 | Mutants (deliberate test bugs on copies of the RTL) | every one killed, at most two waived | 29 of 30 killed, 1 waived with its reason | `make mutants` |
 | Formal proofs at small sizes | proved | 5 of 5 proved by k-induction | `make formal` |
 | Synthesis, large build | | 72,281 cells, 18,407 flops, 4 RAM macros, worst setup slack -79.6 ps (known issue) | `make synth` |
@@ -328,6 +328,7 @@ hour.
 | A domain that stops being settled exactly in an output's rise cycle loses that output for the chirp with no late event | Only a rise suppressed because the domain was not settled in the cycle before counts a late event (interface specification, section 8.3). PWR_STATUS and, past ACK_TIMEOUT, PWR_ERROR show the loss. |
 | A frame-start request in the swap cycle is judged by the source enables and role of the old copy, while its frame plays the new one | The request decision comes before the swap multiplexer. A frame accepted in the swap cycle that ends a run by a lowered FRAME_COUNT also leaves FRAME_STATUS one above that FRAME_COUNT. |
 | Some top-level checks after ABORT are loose | The model raises RUN_END for a STOP that finds no frame in the command cycle, two cycles before the specification, within the scoreboard's tolerance of three cycles. The test of a request in the cycle after ABORT leaves the power timing unchecked, because the power model drops every interval from the second cycle after ABORT. The directed chain tests run with no link jitter. |
+| chain_round_zero does not judge ROUND_ACTIVE in the cycle in which a held request starts rounds at the end of earlier ones | The specification makes ROUND_ACTIVE low in that round-end cycle and high from the next one (interface specification, section 9.4). The test reads it six cycles before and one cycle after. |
 | The gate-level runs are zero-delay, with one test each | No timing-annotated simulation is run. |
 | The engine's node 0 settles near 39,000 FCW units in the convergence tests, past the 16-bit range of `i_err` | The error saturates at ramp starts, before the span the figure measures. The tests scale their sweep rates with the loop bandwidth to stay inside the range. |
 | The engine's learning is stable only for LEAD a little above the PLL's pure delay (about 55 cycles in the model); LEAD 110 diverges with the 2 MHz loop | A property of the learning rule with the PLL model, documented in the engine's specification, section 10. The tests use settings inside the stable range. |
